@@ -1,0 +1,937 @@
+Seine-GNSS interface specification
+==================================
+
+Seine-GNSS takes two complex 4-bit sample streams, L1/E1 and L5/E5a, and
+correlates them in 60 channels. This note specifies what is seen at the ports
+of ``sgn_top`` and at its registers, with the arithmetic exact enough that a
+reference model can predict every correlator record bit for bit. Names of
+types and widths refer to ``rtl/pkg/sgn_pkg.sv``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``i_clk``
+     - in
+     - 1
+     - processing clock, 368.28 MHz nominal
+   * - ``i_rst_n``
+     - in
+     - 1
+     - processing-domain reset, synchronous to ``i_clk``, active low
+   * - ``i_fe_clk``
+     - in
+     - 1
+     - sample clock, 61.38 MHz nominal, source-synchronous with the data
+   * - ``i_fe_rst_n``
+     - in
+     - 1
+     - sample-domain reset, synchronous to ``i_fe_clk``, active low
+   * - ``i_fe_l1_i``, ``i_fe_l1_q``
+     - in
+     - 4
+     - L1/E1 in-phase and quadrature sample, two's complement
+   * - ``i_fe_l5_i``, ``i_fe_l5_q``
+     - in
+     - 4
+     - L5/E5a in-phase and quadrature sample, two's complement
+   * - ``i_s_aw*``, ``i_s_w*``, ``o_s_b*``, ``i_s_ar*``, ``o_s_r*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data (``awaddr``, ``awprot``,
+       ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wvalid``, ``wready``,
+       ``bresp``, ``bvalid``, ``bready``, ``araddr``, ``arprot``,
+       ``arvalid``, ``arready``, ``rdata``, ``rresp``, ``rvalid``, ``rready``)
+   * - ``o_m_aw*``, ``o_m_w*``, ``i_m_b*``
+     - 
+     - 
+     - write-only AXI4 master, 40-bit address, 64-bit data, 4-bit ID
+       (``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+       ``awcache``, ``awprot``, ``awvalid``, ``awready``, ``wdata``,
+       ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``, ``bresp``,
+       ``bvalid``, ``bready``)
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, the OR of enabled interrupt status bits
+
+Both AXI ports are in the processing clock domain. A port name is the prefix
+followed by the AXI signal name, so the slave write address is
+``i_s_awaddr`` and the master write data is ``o_m_wdata``.
+
+Clocks and resets
+-----------------
+
+The processing clock must be at least six times the sample clock. The two
+clocks are treated as asynchronous. Both resets are synchronous and active low,
+and each must be held for at least two cycles of its own clock.
+
+The sample FIFO between the domains has a reset handshake. A reset of either
+domain requests a reset of the other side through a stretched, synchronized
+request, so the FIFO is emptied on both sides and no entry is ever read twice.
+The read side treats the FIFO as empty until the sample side has acknowledged
+the request and left reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - outcome
+   * - ``i_fe_rst_n`` low alone
+     - Sample flow stops and the FIFO is emptied. Channels, registers, the
+       sample index and the DMA keep their state. The first entry written
+       after the reset carries the restart bit, which makes a gap of unknown
+       length (time-lost, cause ``TL_RESTART``).
+   * - ``i_rst_n`` low alone
+     - Every channel returns to idle, every queue is emptied, the DMA is
+       disabled, every register returns to its reset value and the sample
+       index restarts at zero with the next sample. The sample side is held in
+       reset through the handshake, so the FIFO is emptied too. The restart
+       bit of the first entry after a processing reset is ignored.
+   * - AXI4-Lite access during ``i_rst_n`` low
+     - ``awready``, ``wready`` and ``arready`` are low, ``bvalid`` and
+       ``rvalid`` are low.
+   * - AXI4 master during ``i_rst_n`` low
+     - ``awvalid`` and ``wvalid`` are low and ``bready`` is low. Responses
+       to bursts issued before the reset are not awaited.
+
+An access on the AXI4-Lite slave in the first cycle after ``i_rst_n`` rises is
+accepted normally.
+
+Sample interface
+----------------
+
+Every rising edge of ``i_fe_clk`` outside reset carries one sample of each
+band on the four buses. A sample is a 4-bit two's complement value from -8 to
+7. A component at -8 or 7 is saturated.
+
+The sample domain registers the buses and writes one entry per clock into a
+16-entry FIFO. When the FIFO is full the sample is dropped, and an 8-bit
+saturating drop count rides on the next entry written. A count that reaches
+255 means the length of the gap is unknown (time-lost, cause
+``TL_SATURATED``).
+
+The sample index is a 48-bit count of sample periods kept in the processing
+domain. The first entry read after a processing reset has index 0. Every entry
+advances it by one plus its drop count. Drops, discards and stalls are
+therefore all visible as gaps in the index of consecutive processed samples.
+
+Conditioning
+------------
+
+The conditioner works on each band separately, in the order of arrival, and
+keeps up with one entry per processing cycle.
+
+Blanking
+~~~~~~~~
+
+A sample is saturated when its I or Q component is saturated. With blanking
+enabled for the band, a sample is blanked when it lies inside a run of at least
+R consecutive saturated arrived samples, or within the H arrived samples that
+follow the end of such a run (R from 1 to 16, H from 0 to 255). The whole run is
+blanked, including its first sample, so the conditioner delays its output by 16
+arrived samples: an arrived sample leaves the conditioner when the sixteenth
+sample after it arrives. Gaps do not break a run. A blanked sample leaves with
+I and Q set to zero and its blank flag set.
+
+DC removal
+~~~~~~~~~~
+
+Each component c of each band has a mean ``m`` with 16 fraction bits (signed,
+``4 + 16`` bits, reset 0). For a sample x leaving the delay line that is not
+blanked, with DC removal enabled for the band and shift k (1 to 15):
+
+::
+
+   y     = x - ((m + 2**15) >>> 16)          output, -15..15
+   m_new = m + (((x << 16) - m) >>> k)       arithmetic shifts, floor
+
+A blanked sample leaves ``m`` unchanged and outputs zero. With DC removal
+disabled, ``y = x`` and ``m`` holds.
+
+AGC statistics
+~~~~~~~~~~~~~~
+
+Statistics are taken per band over windows of 2^W arrived samples (W from 4 to
+24), on the raw samples entering the conditioner. For each sample the
+magnitudes of I and Q each increment one of four bins (``|v| <= 1``, ``2..3``,
+``4..5``, ``6..8``). The window also counts saturated samples, blanked samples
+(from the blanking decision) and sums ``I*I + Q*Q``. When a window closes the
+counts move to the host-visible bank in one cycle, ``AGC_SEQ`` increments and
+the ``AGC`` interrupt status bit is set. A change of ``AGC_CTRL`` restarts the
+current window.
+
+Sample index, blocks and gaps
+-----------------------------
+
+Conditioned samples are written into blocks of 64 arrived samples in a buffer of
+three blocks. A block is never closed early. Each block carries its start index
+(the index of offset 0), at most one gap marker, a time-lost bit and the offset
+of the measurement epoch sample when it lies inside the block.
+
+* A gap marker sits on the first sample after a gap and holds its block offset
+  and the number of sample periods in the gap. The index of a sample at offset
+  ``j`` is ``start + j``, plus the marker count when ``j`` is at or after the
+  marker offset.
+* A gap arises from a FIFO drop count, a restart, an input stall or a discard
+  by the sequencer.
+* A second gap inside the same block merges into the first. The samples written
+  since the first marker are discarded and counted into the gap, so the block
+  write offset returns to the marker offset.
+* The block sequencer keeps the merged count at full width. The sample index
+  always advances by the full count. When the count exceeds 255, or any
+  contributing gap is time-lost, the block is marked time-lost (cause
+  ``TL_OVERRANGE`` for an oversized count) and its marker count reads 0.
+* When a sample is ready to be written and no block buffer is free, it is
+  discarded and becomes a gap.
+* After any gap the sequencer keeps discarding arriving samples, counted into
+  the gap, while a complete block is waiting whose processing has not begun.
+  This returns the backlog to its nominal level, so one transient cannot leave
+  the path without margin.
+* When no FIFO entry has been read for ``STALL_LIMIT`` processing cycles, the
+  input is stalled. The sequencer raises an ``EV_STALL`` event with the index
+  of the next expected sample and the ``STALL`` interrupt status, and the next
+  sample that arrives carries a time-lost gap (cause ``TL_STALL``).
+
+Each new gap raises an ``EV_GAP`` event record with the index of the marker
+sample and the full count. A time-lost gap raises an ``EV_TIME_LOST`` event
+record instead, with its cause. ``STATUS.TIME_LOST`` is sticky.
+
+Under time-lost the index still advances by the recorded count, but the length
+of the gap is unknown, so channels make no advance over it.
+
+Engines and slots
+-----------------
+
+Ten engines run in lock step. Engine e serves channels ``6e`` to ``6e+5``.
+A block is processed in six slots of 64 cycles, and in slot k every engine
+serves its channel k. A channel's context is read ahead during the previous
+slot and written back after its last sample, so slots follow back to back. The
+engines begin a block only when it is complete, so processing trails the
+arriving samples by about one block.
+
+Commands reach a channel at its read-ahead. A command written to the command
+RAM before the read-ahead of the slot that processes a block applies to that
+block. The host cannot observe the read-ahead cycle, so the channel commands
+are defined by sample indices and epoch counts, and a host that keeps the
+margins below sees results that do not depend on timing:
+
+* an arm whose target lies at least 2,048 sample periods after the index read
+  from ``SAMPLE_INDEX`` before the command was issued;
+* a rate update or code offset tagged for an epoch that starts at least 2,048
+  sample periods after that index.
+
+Channel arithmetic
+------------------
+
+The state of a running channel is defined per sample period. Quantities in
+``2^-32`` units wrap modulo ``2^32``.
+
+Phases
+~~~~~~
+
+* Carrier: a 64-bit two's complement accumulator ``{carr_cyc, carr_phase}``.
+  Every sample period adds the sign-extended carrier rate.
+* Code: the prompt code phase ``{epoch, chip, code_frac}``, where chip runs
+  from 0 to ``len - 1`` and ``code_frac`` is in ``2^-32`` chip. Every sample
+  period adds the effective code rate to ``code_frac``; a carry advances
+  ``chip``, and ``chip`` passing ``len - 1`` returns to 0 and increments
+  ``epoch`` (16 bits, wrapping). The step from one sample to the next never
+  exceeds one chip because the code rate is at most ``CODE_RATE_MAX`` (0.17
+  chip per sample).
+* The effective code rate is the code rate plus the code-rate offset when the
+  one-epoch offset is active in the current epoch.
+
+For sample n the values used are those before its own period is added. With
+index n at phase ``P(n)``, ``P(n+1) = P(n) + rate(n)``.
+
+The full prompt phase in ``2^-32`` chip is ``F = (epoch * len + chip) * 2^32 +
+code_frac`` taken over the unbounded epoch count since the start.
+
+Code and taps
+~~~~~~~~~~~~~
+
+Chips are bits. Bit 0 maps to replica +1 and bit 1 to -1.
+
+* LFSR codes: two Fibonacci LFSRs of ``stages`` = ``stages_m1 + 1`` stages.
+  The output is stage ``stages - 1``. One step computes the feedback as the XOR
+  of ``state & taps`` and shifts it in at stage 0 (``state = {state, fb}``
+  over the stage count). Chip i of the period is the XOR of both outputs,
+  with both registers loaded with ``init`` at chip 0 and stepped once per
+  chip. A register with ``reload_en`` set is loaded with ``init`` again at chip
+  ``reload_idx``, before that chip's output is taken. A register with zero
+  taps and zero init contributes 0.
+* Memory codes: chip i is bit ``(i mod 64)`` of code RAM word ``mem_base + i /
+  64``. The host stores the first 64 chips again after the last chip (at chip
+  positions ``len`` to ``len + 63``), because an engine reads two consecutive
+  words per slot and continues across the end of the code without a second
+  fetch. Code length must be at least 128 chips.
+* Secondary code: the chip of period p (counted in epochs) is XORed with bit
+  ``s`` of ``sec_code``, where s is the secondary index of that period. The
+  secondary index advances by one at each epoch, modulo ``sec_len_m1 + 1``.
+  With ``sec_len_m1 = 0`` and bit 0 clear the secondary code has no effect.
+* BOC(1,1): with ``boc`` set, the replica of a tap is also inverted when bit 31
+  of the tap's phase fraction is set (second half of the chip).
+
+The six taps are placed around the prompt phase F in units of 1/256 chip,
+with ``h = half_narrow`` and ``H = half_wide`` (``h <= H <= 256``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - tap
+     - phase
+   * - VE
+     - ``F + H * 2^24``
+   * - E
+     - ``F + h * 2^24``
+   * - P
+     - ``F``
+   * - L
+     - ``F - h * 2^24``
+   * - VL
+     - ``F - H * 2^24``
+
+A tap at phase ``T`` uses the code chip ``floor(T / 2^32)`` counted across
+periods, with the secondary bit of the period that chip lies in and the BOC
+sign from bit 31 of ``T``. After a start, a tap whose chip lies before chip 0
+of the start epoch has replica 0.
+
+The noise tap N uses the prompt replica multiplied by a noise sequence. The
+noise sequence is a 15-stage LFSR, all ones at the start chip, with output
+stage 14 and feedback ``stage14 ^ stage13`` shifted in at stage 0, stepped once
+per chip of the prompt, across epochs and gaps. The noise bit of the prompt
+chip g chips after the start chip is the output after g steps.
+
+Carrier wipe-off and accumulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The carrier index is ``p = carr_phase[31:28]``. The table holds
+
+::
+
+   COS[p] = round(7 * cos(2*pi*(2p+1)/32))
+   SIN[p] = round(7 * sin(2*pi*(2p+1)/32))
+
+For a conditioned sample ``(si, sq)`` of the channel's band:
+
+::
+
+   wi = si * COS[p] + sq * SIN[p]
+   wq = sq * COS[p] - si * SIN[p]
+
+Each tap adds ``r * wi`` and ``r * wq`` (r in {-1, 0, +1}) to its pair of
+``ACC_W``-bit accumulators, which wrap. They cannot overflow in a 4 ms epoch at
+full-scale input. A blanked sample adds zero and counts one flagged sample.
+
+Dumps
+~~~~~
+
+The dump sample of epoch k+1 is the first sample whose prompt phase has
+crossed into epoch k+1. At that sample the channel sends a dump of epoch k
+(its accumulators, the dump sample index, the flagged-sample count and the
+flags), and the accumulators and the flagged count restart with that sample
+included. Dumps may fall at any offset of a slot.
+
+Rate updates and code offsets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rate update carries carrier and code rates and an epoch tag t. It takes
+effect at the dump sample of epoch t: the advance from that sample on uses the
+new rates. If epoch t has already begun when the update is seen at the
+read-ahead (that is, the channel's epoch is ahead of t, modulo 2^16, by less
+than 2^15), it takes effect at the next dump sample and that dump carries the
+``late`` flag. A channel holds one pending update, and a later update replaces
+an earlier one that has not taken effect.
+
+A code offset carries a code-rate offset and an epoch tag t. It is active from
+the dump sample of epoch t up to the dump sample of epoch t+1, and the dump of
+epoch t carries the ``slewed`` flag. An offset seen late becomes active at the
+next dump sample and that epoch is treated as epoch t (``slewed``, and
+``late`` on the dump that starts it). One offset is pending at a time and a
+later one replaces it. A rate update and a code offset in the same epoch
+both apply.
+
+Arm and start
+~~~~~~~~~~~~~
+
+An arm gives a 48.16 target sample index of a prompt epoch, the code period in
+samples (24.16), the epoch count and secondary index of the epoch starting at
+the target, the carrier and code rates, and a code-rate offset held for the
+first epoch. At every read-ahead of an armed channel for a block with first
+sample index ``S0``:
+
+* if ``ceil(target) < S0``, the target advances by one period, the epoch count
+  by one and the secondary index by one (one step per block);
+* otherwise, if ``ceil(target)`` is the index of a sample of the block, the
+  channel starts there;
+* otherwise, if ``ceil(target)`` falls in the block's gap, the target advances
+  by one period as above;
+* otherwise it waits.
+
+At the start sample s the carrier accumulator is zero, the prompt chip is 0 in
+the arm's epoch, and the prompt fraction is ``((s * 2^16 - target) *
+code_rate) >> 16``. The accumulators and flagged count start at zero. The
+first dump carries the ``first`` flag. A code offset from the arm
+(``code_ofs``, zero for none) is active in the first epoch and makes it
+``slewed``.
+
+Gaps
+~~~~
+
+Let I be the last sample before a marker sample M and c the marker count
+(``M = I + c + 1``). The channel advances from I to M by ``(c + 1)`` times the
+rates in force at I. If the prompt crosses into a new epoch between I and M,
+the dump is at M, and updates or offsets due at that epoch take effect at M.
+The c samples count as flagged in the epoch that contains I, and that epoch's
+dump carries the ``gap`` flag. Under time-lost c is taken as 0 and the dump
+of the epoch containing M carries ``time_lost``.
+
+Measurement snapshot
+~~~~~~~~~~~~~~~~~~~~
+
+At the measurement epoch sample every engine captures, for each of its
+channels, the prompt code phase (epoch, chip, fraction), the carrier
+accumulator, both rates, the flagged-sample count and the tag, as ``snap_t``.
+The measurement latch and its records are not built yet.
+
+Channel commands
+----------------
+
+Commands come from three sources: the host (through the ``CMD`` register), the
+recovery sequencer and the tracking loop processor. The command arbiter is the
+only writer of the engine command RAMs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - sources
+     - effect
+   * - ASSIGN
+     - host
+     - writes the code configuration, stops the channel, increments the tag
+   * - ARM
+     - host, sequencer
+     - writes the arm parameters, arms the channel, increments the tag
+   * - RATE
+     - host, loop processor
+     - writes the pending rate update
+   * - OFFSET
+     - host, sequencer
+     - writes the pending code offset
+   * - STOP
+     - host, sequencer
+     - stops the channel, increments the tag
+
+Every change of tag reinitializes the channel at its next read-ahead. A
+stopped channel makes no dumps and does not accumulate. A dump already made
+carries the tag it was made under.
+
+A sequencer or loop processor command carries the tag it belongs to, and it is
+discarded when that tag differs from the channel's current tag. Host commands
+are not tag-checked.
+
+The arbiter accepts one command per cycle with fixed priority host,
+sequencer, loop processor. A command that loses waits. An engine read at
+read-ahead wins over a command RAM write to the same engine in the same cycle,
+and the write goes the next cycle. The tag of a channel is readable in
+``CH_STATE``.
+
+Dump path
+---------
+
+Each engine has a two-entry dump FIFO. A round-robin collector moves one dump
+per cycle into a 64-entry dump queue. When an engine's FIFO is full at a dump,
+the dump is dropped, ``DUMP_LOST`` is incremented, an ``EV_DUMP_LOST`` event
+is raised and the channel's next dump carries the ``dump_lost`` flag. The
+record writer takes dumps from the queue and writes correlator records for the
+channels enabled in ``CORR_EN``. Dumps of other channels are discarded.
+
+Records
+-------
+
+Records are written in units of 32 bytes, little-endian 64-bit words. Every
+record starts with this header word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - type (``REC_CORR`` 0x01, ``REC_EVENT`` 0x10)
+   * - 15:8
+     - length in 32-byte units
+   * - 23:16
+     - channel, 0xFF for none
+   * - 31:24
+     - generation tag
+   * - 47:32
+     - sequence number
+   * - 63:48
+     - type-specific
+
+The sequence number increments for every record presented to the writer,
+including dropped ones, so the first record written after a drop shows the gap.
+
+Correlator record (2 units):
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - contents
+   * - 0
+     - header, bits 55:48 low byte of the epoch count of the ended epoch,
+       bits 63:56 flags (0 late, 1 blank, 2 gap, 3 time_lost, 4 slewed,
+       5 first, 6 dump_lost)
+   * - 1
+     - bits 47:0 dump sample index, bits 63:48 flagged-sample count
+       (saturating)
+   * - 2 to 7
+     - VE, E, P, L, VL, N: I in bits 31:0 and Q in bits 63:32, each sign
+       extended from ``ACC_W`` bits
+
+Event record (1 unit):
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - contents
+   * - 0
+     - header, bits 55:48 event code, bits 63:56 zero
+   * - 1
+     - bits 47:0 sample index
+   * - 2
+     - bits 31:0 argument
+   * - 3
+     - zero
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - code
+     - index
+     - argument
+   * - ``EV_GAP``
+     - 0x01
+     - marker sample
+     - gap count
+   * - ``EV_TIME_LOST``
+     - 0x02
+     - marker sample
+     - cause (1 saturated, 2 restart, 3 stall, 4 over range)
+   * - ``EV_DUMP_LOST``
+     - 0x03
+     - dump sample
+     - total of lost dumps
+   * - ``EV_STALL``
+     - 0x04
+     - next expected index
+     - 0
+
+Ring and DMA
+~~~~~~~~~~~~
+
+The ring is ``2^RING_SIZE_LOG2`` bytes at ``RING_BASE`` (32-byte aligned).
+``RD_PTR`` is written by the host and ``WR_PTR`` is kept by the hardware, both
+byte offsets into the ring. The ring is empty when they are equal, so it holds
+at most ``size - 32`` bytes. A record that does not fit is dropped and counted
+in ``REC_DROP``. Records may wrap across the end of the ring.
+
+Every unit is written as one aligned INCR burst of four 8-byte beats with ID 0,
+``awcache`` 0011 and ``awprot`` 000, so no burst crosses 4 KB. Up to four
+bursts are outstanding. Space is allocated when a record is accepted, but
+``WR_PTR`` advances past a record only when every unit of it and of every
+earlier record has an OKAY response, and only then is the ``REC`` interrupt
+status set. Records are never announced before they are in memory.
+
+A SLVERR or DECERR response stops the writer. ``DMA_STATUS.ERROR`` and the
+``DMA_ERR`` interrupt status are set, ``WR_PTR`` stays at the last good
+record, and records are dropped until the host clears ``DMA_CTRL.ENABLE``. While
+disabled, records are dropped and counted. Setting ``ENABLE`` copies ``RD_PTR``
+into ``WR_PTR`` and clears ``ERROR``.
+
+Interrupts
+----------
+
+``o_irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is non-zero. Status bits
+are set by hardware events and cleared by writing 1. A hardware set and a host
+clear of the same bit in the same cycle leave the bit set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - ``REC``
+     - ``WR_PTR`` advances
+   * - 1
+     - ``DMA_ERR``
+     - an error response arrives
+   * - 2
+     - ``REC_DROP``
+     - a record is dropped
+   * - 3
+     - ``GAP``
+     - a gap is marked
+   * - 4
+     - ``TIME_LOST``
+     - a time-lost gap is marked
+   * - 5
+     - ``DUMP_LOST``
+     - a dump is dropped
+   * - 6
+     - ``STALL``
+     - the input stalls
+   * - 7
+     - ``AGC``
+     - an AGC window closes
+
+Registers
+---------
+
+All registers are 32 bits at 32-bit aligned addresses. Writes honour
+``wstrb`` per byte. Reads of write-only fields return zero. An access to an
+unmapped address completes with SLVERR, and a write there has no effect.
+Reads and writes to the same address in the same cycle are ordered write
+first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x53474E31
+     - block identifier
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - register map version
+   * - 0x000C
+     - ``STATUS``
+     - RO/W1C
+     - 0
+     - 0 ``TIME_LOST`` (sticky, W1C), 1 ``STALLED`` (live)
+   * - 0x0010
+     - ``SAMPLE_INDEX_LO``
+     - RO
+     - 0
+     - index bits 31:0 of the next sample; the read captures bits 47:32
+   * - 0x0014
+     - ``SAMPLE_INDEX_HI``
+     - RO
+     - 0
+     - bits 47:32 captured by the last ``SAMPLE_INDEX_LO`` read
+   * - 0x0018
+     - ``GAP_COUNT``
+     - RO
+     - 0
+     - number of markers (saturating)
+   * - 0x001C
+     - ``GAP_SAMPLES``
+     - RO
+     - 0
+     - sample periods in gaps (saturating)
+   * - 0x0020
+     - ``DUMP_LOST``
+     - RO
+     - 0
+     - dumps dropped (saturating)
+   * - 0x0024
+     - ``STALL_LIMIT``
+     - RW
+     - 64
+     - 15:0 processing cycles without a FIFO entry before a stall
+   * - 0x0100
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt status bits
+   * - 0x0104
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - interrupt enables
+   * - 0x0200
+     - ``DC_CTRL``
+     - RW
+     - 0
+     - 0 L1 enable, 1 L5 enable, 7:4 L1 shift k, 11:8 L5 shift k (0 reads
+       as 1)
+   * - 0x0204
+     - ``BLANK_CTRL``
+     - RW
+     - 0
+     - 0 L1 enable, 1 L5 enable, 8:4 R (0 reads as 1, above 16 as 16),
+       23:16 H
+   * - 0x0208
+     - ``AGC_CTRL``
+     - RW
+     - 16
+     - 4:0 window log2 W (clamped to 4..24)
+   * - 0x020C
+     - ``AGC_SEQ``
+     - RO
+     - 0
+     - closed windows, wrapping
+   * - 0x0210 to 0x0228
+     - ``AGC_L1_*``
+     - RO
+     - 0
+     - ``BIN0`` to ``BIN3``, ``SAT``, ``BLANK``, ``POWER`` of the last window
+   * - 0x0230 to 0x0248
+     - ``AGC_L5_*``
+     - RO
+     - 0
+     - same for L5/E5a
+   * - 0x0400
+     - ``CMD``
+     - C
+     - 
+     - 5:0 channel, 10:8 opcode (``cmd_op_e``)
+   * - 0x0404
+     - ``CMD_STATUS``
+     - RO
+     - 0
+     - 0 busy
+   * - 0x0410
+     - ``CODE_CTRL``
+     - RW
+     - 0
+     - 0 source (0 LFSR, 1 memory), 1 BOC, 2 band (0 L1, 1 L5),
+       22:16 ``sec_len_m1``
+   * - 0x0414
+     - ``CODE_LEN``
+     - RW
+     - 0
+     - 13:0 ``len_m1``, 26:16 ``mem_base``
+   * - 0x0418
+     - ``LFSR1_POLY``
+     - RW
+     - 0
+     - 15:0 taps, 31:16 init
+   * - 0x041C
+     - ``LFSR1_CTRL``
+     - RW
+     - 0
+     - 3:0 ``stages_m1``, 29:16 ``reload_idx``, 31 ``reload_en``
+   * - 0x0420
+     - ``LFSR2_POLY``
+     - RW
+     - 0
+     - as ``LFSR1_POLY``
+   * - 0x0424
+     - ``LFSR2_CTRL``
+     - RW
+     - 0
+     - as ``LFSR1_CTRL``
+   * - 0x0428
+     - ``SPACING``
+     - RW
+     - 0
+     - 8:0 ``half_narrow``, 24:16 ``half_wide``
+   * - 0x0430 to 0x043C
+     - ``SEC_CODE0..3``
+     - RW
+     - 0
+     - secondary code bits 31:0 to 127:96
+   * - 0x0440
+     - ``ARM_TARGET_FRAC``
+     - RW
+     - 0
+     - 15:0 target fraction
+   * - 0x0444
+     - ``ARM_TARGET_LO``
+     - RW
+     - 0
+     - target index 31:0
+   * - 0x0448
+     - ``ARM_TARGET_HI``
+     - RW
+     - 0
+     - 15:0 target index 47:32
+   * - 0x044C
+     - ``ARM_PERIOD_FRAC``
+     - RW
+     - 0
+     - 15:0 period fraction
+   * - 0x0450
+     - ``ARM_PERIOD_INT``
+     - RW
+     - 0
+     - 23:0 period integer samples
+   * - 0x0454
+     - ``ARM_EPOCH``
+     - RW
+     - 0
+     - 15:0 epoch count, 22:16 secondary index
+   * - 0x0458
+     - ``ARM_CARR_RATE``
+     - RW
+     - 0
+     - carrier rate, signed, 2^-32 cycle per sample
+   * - 0x045C
+     - ``ARM_CODE_RATE``
+     - RW
+     - 0
+     - code rate, 2^-32 chip per sample
+   * - 0x0460
+     - ``ARM_CODE_OFS``
+     - RW
+     - 0
+     - first-epoch code-rate offset, signed
+   * - 0x0470
+     - ``UPD_CARR_RATE``
+     - RW
+     - 0
+     - rate update carrier rate
+   * - 0x0474
+     - ``UPD_CODE_RATE``
+     - RW
+     - 0
+     - rate update code rate
+   * - 0x0478
+     - ``UPD_EPOCH``
+     - RW
+     - 0
+     - 15:0 epoch tag of the rate update
+   * - 0x0480
+     - ``OFS_RATE``
+     - RW
+     - 0
+     - code-rate offset, signed
+   * - 0x0484
+     - ``OFS_EPOCH``
+     - RW
+     - 0
+     - 15:0 epoch tag of the offset
+   * - 0x0500 + 4ch
+     - ``CH_STATE``
+     - RO
+     - 0
+     - 7:0 tag, 8 run (armed or running), for channels 0 to 59
+   * - 0x0800
+     - ``CODE_ADDR``
+     - RW
+     - 0
+     - 10:0 code RAM word address
+   * - 0x0804
+     - ``CODE_DATA_LO``
+     - RW
+     - 0
+     - bits 31:0 of the word to write
+   * - 0x0808
+     - ``CODE_DATA_HI``
+     - C
+     - 0
+     - bits 63:32; the write stores ``{HI, LO}`` at ``CODE_ADDR`` and
+       increments ``CODE_ADDR``
+   * - 0x0900
+     - ``DMA_CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE``, 1 ``EVENT_EN`` (event records)
+   * - 0x0904
+     - ``DMA_STATUS``
+     - RO
+     - 0
+     - 0 ``ERROR``, 1 ``IDLE`` (nothing outstanding), 3:2 last error response
+   * - 0x0908
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - 31:5 base address bits 31:5
+   * - 0x090C
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - 7:0 base address bits 39:32
+   * - 0x0910
+     - ``RING_SIZE_LOG2``
+     - RW
+     - 12
+     - 4:0 log2 of the ring size in bytes (clamped to 6..30)
+   * - 0x0914
+     - ``RD_PTR``
+     - RW
+     - 0
+     - host read offset, bits 4:0 ignored
+   * - 0x0918
+     - ``WR_PTR``
+     - RO
+     - 0
+     - committed write offset
+   * - 0x091C
+     - ``REC_DROP``
+     - RO
+     - 0
+     - records dropped (saturating)
+   * - 0x0920
+     - ``CORR_EN_LO``
+     - RW
+     - 0
+     - correlator records for channels 31:0
+   * - 0x0924
+     - ``CORR_EN_HI``
+     - RW
+     - 0
+     - 27:0 correlator records for channels 59:32
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - ``CMD`` write while a command is pending
+     - The write is not accepted (``awready`` and ``wready`` stay low) until
+       the pending command is taken by the arbiter. Nothing is lost.
+   * - staging write while its command is pending
+     - The ``CMD`` write copies the staging registers, so the pending command
+       is unchanged and the write prepares the next command.
+   * - host and sequencer command to one channel in one cycle
+     - The host command goes first. The sequencer command follows and is
+       discarded if the host command changed the tag.
+   * - two rate updates before the tagged epoch
+     - The later one replaces the earlier.
+   * - rate update and code offset for one epoch, same cycle or not
+     - Both apply, to separate fields.
+   * - ASSIGN or STOP while a dump of the channel is in flight
+     - The dump is delivered with its old tag.
+   * - engine read and command write to one engine in one cycle
+     - The read goes first, the write the next cycle.
+   * - code RAM host write and engine read of one word
+     - Engines read at fixed cycles of each slot and host writes take the
+       other cycles, so no write is lost. A channel reading the word in the
+       same slot may see the old or the new word; the order is free, and the
+       host must stop the channels using a region before rewriting it.
+   * - W1C of an interrupt bit and a new event in the same cycle
+     - The bit stays set.
+   * - ``RD_PTR`` write while records are being written
+     - Free space is recomputed from the new pointer in the next cycle.
+   * - ``SAMPLE_INDEX_LO`` then ``SAMPLE_INDEX_HI``
+     - The pair is consistent because the low read captures the high half.
+   * - AXI4-Lite read and write in the same cycle
+     - Both are accepted; the write updates state before the read is sampled
+       when the addresses are equal.

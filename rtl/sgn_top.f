@@ -1,0 +1,24 @@
+// PACKAGES
+rtl/pkg/sgn_pkg.sv
+// COMMON WRAPPERS
+rtl/common/sgn_sync.sv
+rtl/common/sgn_sync_bus.sv
+rtl/common/sgn_ram_sp.sv
+rtl/common/sgn_fifo.sv
+// SAMPLE INTERFACE
+rtl/fe/sgn_fe_capture.sv
+rtl/fe/sgn_cdc_fifo.sv
+rtl/fe/sgn_sample_cond.sv
+rtl/fe/sgn_block_seq.sv
+// CORRELATOR ARRAY
+rtl/corr/sgn_code_gen.sv
+rtl/corr/sgn_corr_engine.sv
+rtl/corr/sgn_code_ram.sv
+rtl/corr/sgn_corr_array.sv
+rtl/corr/sgn_cmd_arbiter.sv
+rtl/corr/sgn_dump_collect.sv
+// HOST INTERFACE
+rtl/host/sgn_regs.sv
+rtl/host/sgn_rec_writer.sv
+// TOP
+rtl/top/sgn_top.sv
