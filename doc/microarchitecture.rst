@@ -171,6 +171,45 @@ It passes the slot bus to every engine and decodes the command RAM writes.
      - dump FIFO head, lost pulse, snapshot
      - as above
 
+The engine ports are fixed as follows, so its testbench can be written
+before its body:
+
+::
+
+   module sgn_corr_engine (
+     input  logic                          i_clk,
+     input  logic                          i_rst_n,
+     input  logic [ENG_W-1:0]              i_eng_id,
+     input  logic                          i_ra_start,
+     input  logic [SLOT_W-1:0]             i_ra_slot,
+     input  blk_desc_t                     i_ra_desc,
+     input  logic                          i_smp_valid,
+     input  logic [SLOT_W-1:0]             i_smp_slot,
+     input  logic [OFF_W-1:0]              i_smp_off,
+     input  cond_smp_t                     i_smp,
+     input  cram_we_t                      i_cram_we,
+     input  chan_cfg_t                     i_cram_cfg,
+     input  chan_arm_t                     i_cram_arm,
+     input  rate_upd_t                     i_cram_upd,
+     input  code_ofs_t                     i_cram_ofs,
+     input  chan_gen_t                     i_cram_gen,
+     output logic [1:0][CODE_AW-1:0]       o_code_addr,
+     input  logic [CODE_DW-1:0]            i_code_rdata,
+     output logic                          o_dump_valid,
+     output dump_t                         o_dump,
+     input  logic                          i_dump_pop,
+     output logic                          o_lost_valid,
+     output dump_t                         o_lost,
+     output logic                          o_snap_valid,
+     output snap_t                         o_snap
+   );
+
+``i_cram_we`` holds one write enable per group and channel slot, and at most
+one bit is set in a cycle. ``o_dump`` is the head of the two-entry dump FIFO,
+valid while ``o_dump_valid`` is high, and ``i_dump_pop`` removes it. The code
+RAM data for word w arrives on ``i_code_rdata`` in read-ahead cycle
+``CODE_RD_CYCLE0 + 2 * i_eng_id + w + 1``.
+
 The command RAMs of each engine are five one-port RAMs of six entries, one per
 group (``chan_gen_t``, ``chan_cfg_t``, ``chan_arm_t``, ``rate_upd_t``,
 ``code_ofs_t``). Every engine reads all five for channel ``o_ra_slot`` in the
