@@ -1,0 +1,175 @@
+Seine-GNSS architecture
+=======================
+
+Seine-GNSS is the baseband of a dual-band receiver. It takes two complex 4-bit
+sample streams, L1/E1 and L5/E5a, at 61.38 MSa/s and runs 60 tracking
+channels and one FFT acquisition engine on a 368.28 MHz processing clock, six
+cycles per sample. Everything after the write side of the sample FIFO runs in
+the processing clock domain, both AXI ports included. The port-level behaviour
+is specified in the interface specification and the unit boundaries in the
+microarchitecture note. This note records the design decisions behind them and
+the rules for the units that are not built yet.
+
+Clock domains and reset
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - domain
+     - clock
+     - reset
+     - contents
+   * - sample
+     - ``i_fe_clk``, 61.38 MHz
+     - ``i_fe_rst_n``
+     - input registers, drop counter, FIFO write side
+   * - processing
+     - ``i_clk``, 368.28 MHz
+     - ``i_rst_n``
+     - everything else
+
+We treat the clocks as asynchronous although they are nominally locked at 6:1.
+The FIFO reset handshake makes a reset of either side, however short, empty the
+FIFO on both sides without replaying an entry. The 48-bit sample index lives in
+the processing domain, so a sample-domain reset alone opens a gap of unknown
+length (time-lost) but never rewinds the index that arm targets and
+measurement epochs are expressed in.
+
+Samples, blocks and slots
+-------------------------
+
+We never close a block early. At exactly six cycles per sample a short block
+could never be made up, and one overflow would settle into a permanent loss of
+about three quarters of the samples. A gap is instead a marker inside a
+64-sample block that carries the number of missing sample periods. A second gap
+in the same block merges into the first, and after any gap the sequencer
+discards arriving samples while a complete block waits unstarted, which returns
+the backlog to nominal. A slow processing clock therefore loses samples at the
+rate of the clock error and a single transient loses nothing after it.
+
+The gap count is kept at full width. Only a count up to 255 can be advanced
+exactly by the channels, so a merged count above that marks the block
+time-lost, like a saturated FIFO drop count or a restart. A processing-domain
+watchdog also marks time-lost when no sample arrives for ``STALL_LIMIT``
+cycles, because a stopped sample clock cannot count its own drops.
+
+Ten engines serve six channels each in 64-cycle slots, so a 64-sample block
+takes exactly 384 cycles. The engines run in lock step and the block buffer
+broadcasts one sample per cycle to all of them. A channel's context is read
+ahead during the previous slot and written back after its slot, so a swap costs
+no cycle.
+
+Channels
+--------
+
+At a marker every channel advances over the gap by the count times its rates,
+with a pipelined multiply for the carrier and code phase and an LFSR stepper in
+the read-ahead window for the chips. NCO phase therefore stays equal to the sum
+of the commanded rates over every sample period, the dropped samples reach no
+channel, and every dump spanning them is flagged with the count. The code rate
+ceiling of 0.17 chip per sample bounds the stepper to about 56 chips in the
+64-cycle window and keeps a slot within two 64-chip code RAM words.
+
+The code generator leads at the very-early tap and the other taps are delayed
+copies from the chip history, so taps up to two chips apart need no second
+generator. The noise correlator multiplies the prompt replica by a fixed
+chip-rate sequence, so it correlates with no ranging code.
+
+A channel starts by arming at a sample index and epoch count, so acquisition
+handoffs, L5/E5a partner handoffs and host starts all use one mechanism that
+does not depend on when the command lands. Re-centering uses a separate
+one-epoch code offset with its own epoch tag, so a loop update in the same
+epoch never overwrites it.
+
+Commands and ownership
+----------------------
+
+The command arbiter is the single writer of the engine command RAMs, with
+fixed priority host, sequencer, loop processor. Every assign, start and stop
+increments the channel's 8-bit generation tag. Dumps, loop reports, sequencer
+requests, acquisition jobs, arms, snapshots and records carry the tag they
+belong to, and a sequencer or loop command with a stale tag is discarded. The
+loop processor and lock monitor reinitialize a channel when a dump arrives with
+a new tag, so no coherent sum, bit sync or loop mode survives a reassignment.
+
+Tracking loops and lock monitoring (planned)
+--------------------------------------------
+
+These units are not built yet. Their rules are fixed here because other units
+and the records depend on them.
+
+* The loop processor sums dumps coherently over 1 to 20 epochs, computes Costas
+  or four-quadrant PLL, cross-dot FLL and normalized early-minus-late DLL
+  discriminators with one pipelined CORDIC, and runs second- and third-order
+  loop filters with carrier aiding and the FLL to PLL pull-in sequence. It takes
+  at most 256 cycles per dump.
+* The lock monitor keeps each channel's current C/N0 and lock flags in a
+  60-entry register array together with the generation tag they were computed
+  under. Wherever the tag of an entry differs from the channel's current tag,
+  the measurement latch and the recovery sequencer read zero C/N0 and no lock.
+  A reassigned or stopped channel is therefore never reported with the previous
+  satellite's lock state, and an L5/E5a channel is never restarted from a
+  stopped partner.
+* When the input has stalled for longer than a programmable time (the stall
+  watchdog above), the lock monitor clears every lock flag and raises a loss
+  event for every running channel without waiting for dumps.
+* Cross-correlation false lock is tested against a table of up to eight strong
+  channels per band. Almanac pages are common to all GPS satellites for up to
+  about 600 consecutive bits, so a data channel is declared false only after
+  its bit signs agree (at least 28 or at most 4 of 32) with the strong
+  channel's in a programmable number of consecutive 32-bit windows, 24 by
+  default (768 bits). Bits are compared only when their ends lie within half a
+  bit of each other. A pilot channel has constant signs after secondary-code
+  removal, so for pilots the test is that the carrier phase relative to the
+  strong channel stays constant over the same span instead.
+* BOC side-peak lock is caught by counting dumps where very-early or very-late
+  power exceeds the prompt, and corrected through the one-epoch code offset.
+
+Acquisition (planned)
+---------------------
+
+The L1/E1 acquisition engine resamples the conditioned L1 stream to 4.096
+MSa/s into a 65,536-sample capture ring that records while no job runs. One
+radix-2^2 single-path delay-feedback FFT of up to 16,384 points is shared by
+the forward and inverse transforms. Jobs run on the newest unbroken samples,
+so a 21-bin, 10 ms GPS C/A search is timed from the job push and fits in
+about 1.72 M cycles plus pipeline fill.
+
+Records and DMA
+---------------
+
+Records leave through a 64-bit AXI4 master into a power-of-two ring in system
+memory. The writer allocates ring space when it accepts a record but publishes
+the record through ``WR_PTR`` and the interrupt only after every burst of that
+record and of all earlier records has an OKAY response. A host that reads up to
+``WR_PTR`` therefore never sees a slot that is still in flight, and a record
+whose write failed is never announced.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - budget
+     - basis
+   * - cycle
+     - 2,715 ps
+     - one 32-bit add per stage, every multiplier pipelined
+   * - engines
+     - 6 x 64 cycles per 64-sample block
+     - context read ahead and written behind
+   * - dumps
+     - at most 60 per block
+     - one epoch per channel per block
+   * - code RAM
+     - 20 engine reads per 64 cycles
+     - two words per channel per slot
+   * - loop processor
+     - 256 cycles per dump
+     - 60 dumps in 15,360 cycles
+   * - DMA
+     - about 3.8 MB/s of correlator records at 60 channels and 1 kHz
+     - 64-byte records on a 64-bit bus at 368 MHz
