@@ -70,7 +70,10 @@ Clocks and resets
 
 The processing clock must be at least six times the sample clock. The two
 clocks are treated as asynchronous. Both resets are synchronous and active low,
-and each must be held for at least two cycles of its own clock.
+and each must be held for at least two cycles of its own clock. At power-up
+both resets must be asserted with both clocks running, and ``i_fe_rst_n`` must
+be asserted no later than ``i_rst_n`` is released, because the handshake state
+is undefined before either side has been reset.
 
 The sample FIFO between the domains has a reset handshake. A reset of either
 domain requests a reset of the other side through a stretched, synchronized
@@ -164,7 +167,9 @@ magnitudes of I and Q each increment one of four bins (``|v| <= 1``, ``2..3``,
 ``4..5``, ``6..8``). The window also counts saturated samples, blanked samples
 (from the blanking decision) and sums ``I*I + Q*Q``. When a window closes the
 counts move to the host-visible bank in one cycle, ``AGC_SEQ`` increments and
-the ``AGC`` interrupt status bit is set. A change of ``AGC_CTRL`` restarts the
+the ``AGC`` interrupt status bit is set. The counts are taken as samples leave
+the delay line, where the blanking decision is final, so a window closes when
+its last sample leaves the conditioner. A change of ``AGC_CTRL`` restarts the
 current window.
 
 Sample index, blocks and gaps
@@ -175,10 +180,12 @@ three blocks. A block is never closed early. Each block carries its start index
 (the index of offset 0), at most one gap marker, a time-lost bit and the offset
 of the measurement epoch sample when it lies inside the block.
 
-* A gap marker sits on the first sample after a gap and holds its block offset
-  and the number of sample periods in the gap. The index of a sample at offset
-  ``j`` is ``start + j``, plus the marker count when ``j`` is at or after the
-  marker offset.
+* A gap marker sits on the first sample after a gap and holds its block offset,
+  the number of sample periods the index advances over the gap (``idx_cnt``)
+  and the number the channels advance (``cnt``, equal to ``idx_cnt`` unless
+  the block is time-lost, when it is 0). The index of a sample at offset ``j``
+  is ``start + j``, plus ``idx_cnt`` when ``j`` is at or after the marker
+  offset.
 * A gap arises from a FIFO drop count, a restart, an input stall or a discard
   by the sequencer.
 * A second gap inside the same block merges into the first. The samples written
@@ -203,8 +210,11 @@ Each new gap raises an ``EV_GAP`` event record with the index of the marker
 sample and the full count. A time-lost gap raises an ``EV_TIME_LOST`` event
 record instead, with its cause. ``STATUS.TIME_LOST`` is sticky.
 
-Under time-lost the index still advances by the recorded count, but the length
-of the gap is unknown, so channels make no advance over it.
+Under time-lost the index still advances by the recorded count (255 for a
+saturated drop count, 0 for a restart or a stall, the full merged count when
+it is over range), but the true length of the gap is unknown or too long, so
+channels make no advance over it. A time-lost dump carries ``time_lost`` and
+not ``gap``.
 
 Engines and slots
 -----------------
@@ -341,6 +351,11 @@ included. Dumps may fall at any offset of a slot.
 
 Rate updates and code offsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The channel's epoch at a read-ahead is the epoch of its last processed
+sample. An update or offset already pending at the read-ahead where the
+channel first sees a new tag is discarded. The first epoch after a start runs
+at the arm's rates, so an update must not be tagged for it.
 
 A rate update carries carrier and code rates and an epoch tag t. It takes
 effect at the dump sample of epoch t: the advance from that sample on uses the

@@ -121,7 +121,8 @@ package sgn_pkg;
   typedef struct packed {
     logic valid;
     logic [OFF_W-1:0] off;  // block offset of the first sample after the gap
-    logic [DROP_W-1:0] cnt;  // sample periods in the gap, 0 under time-lost
+    logic [DROP_W-1:0] cnt;  // sample periods the channels advance, 0 under time-lost
+    logic [GAP_W-1:0] idx_cnt;  // sample periods the index advances, saturating
   } marker_t;
 
   typedef struct packed {
@@ -332,7 +333,7 @@ package sgn_pkg;
   } fe_cfg_t;
 
   typedef struct packed {
-    logic [AGC_BINS-1:0][31:0] bins;
+    logic [AGC_BINS-1:0][31:0] bin_cnt;  // "bins" is a reserved word
     logic [31:0] sat;
     logic [31:0] blank;
     logic [31:0] power;
