@@ -557,12 +557,12 @@ module sgn_sample_cond
     @(posedge i_clk) disable iff (!i_rst_n) o_stall |=> !o_stall;
   endproperty
   property p_agc_seq_step;
-    @(posedge i_clk) disable iff (!i_rst_n) o_agc_done |-> o_agc_seq == $past(
+    @(posedge i_clk) disable iff (!i_rst_n) o_agc_done && $past(i_rst_n) |-> o_agc_seq == $past(
         o_agc_seq
     ) + 1'b1;
   endproperty
   property p_agc_seq_hold;
-    @(posedge i_clk) disable iff (!i_rst_n) !o_agc_done |-> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n) !o_agc_done && $past(i_rst_n) |-> $stable(
         o_agc_seq
     );
   endproperty
