@@ -70,7 +70,7 @@ Clocks and resets
 
 The processing clock must be at least six times the sample clock. The two
 clocks are treated as asynchronous. Both resets are synchronous and active low,
-and each must be held for at least two cycles of its own clock. At power-up
+and a reset of one cycle of its own clock is enough. At power-up
 both resets must be asserted with both clocks running, and ``i_fe_rst_n`` must
 be asserted no later than ``i_rst_n`` is released, because the handshake state
 is undefined before either side has been reset.
@@ -353,9 +353,10 @@ Rate updates and code offsets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The channel's epoch at a read-ahead is the epoch of its last processed
-sample. An update or offset already pending at the read-ahead where the
-channel first sees a new tag is discarded. The first epoch after a start runs
-at the arm's rates, so an update must not be tagged for it.
+sample. A rate update or code offset written before an ASSIGN, ARM or STOP
+of the channel is discarded, and one written after it is kept, whenever the
+read-ahead falls. The first epoch after a start runs at the arm's rates, so an
+update must not be tagged for it.
 
 A rate update carries carrier and code rates and an epoch tag t. It takes
 effect at the dump sample of epoch t: the advance from that sample on uses the

@@ -9,9 +9,15 @@ rtl/common/sgn_fifo.sv
 rtl/fe/sgn_fe_capture.sv
 rtl/fe/sgn_cdc_fifo.sv
 rtl/fe/sgn_sample_cond.sv
+rtl/fe/sgn_block_buf.sv
 rtl/fe/sgn_block_seq.sv
 // CORRELATOR ARRAY
+rtl/corr/sgn_corr_pkg.sv
+rtl/corr/sgn_corr_cram.sv
 rtl/corr/sgn_code_gen.sv
+rtl/corr/sgn_corr_prep.sv
+rtl/corr/sgn_corr_nco.sv
+rtl/corr/sgn_corr_accum.sv
 rtl/corr/sgn_corr_engine.sv
 rtl/corr/sgn_code_ram.sv
 rtl/corr/sgn_corr_array.sv

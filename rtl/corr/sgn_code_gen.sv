@@ -1,0 +1,308 @@
+// Code, secondary and noise chip generator with per-tap replica selection.
+module sgn_code_gen
+  import sgn_pkg::*;
+  import sgn_corr_pkg::*;
+(
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic       [   ENG_W-1:0]              i_eng_id,
+    input  logic                                   i_ra_busy,
+    input  logic       [ CYCLE_W-1:0]              i_ra_cycle,
+    // The band is used by the NCO stage only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  chan_cfg_t                              i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                   i_fresh,
+    input  gen_state_t                             i_gen,
+    input  logic       [  CHIP_W-1:0]              i_base_chip,
+    input  logic       [   SEC_W-1:0]              i_sec_idx,
+    input  logic                                   i_mask_first,
+    output logic       [         1:0][CODE_AW-1:0] o_code_addr,
+    input  logic       [ CODE_DW-1:0]              i_code_rdata,
+    input  logic                                   i_begin,
+    input  logic                                   i_run,
+    input  logic       [   REL_W-1:0]              i_rel,
+    input  logic       [         7:0]              i_frac_hi,
+    output gen_state_t                             o_slot_gen,
+    output logic       [NUM_TAPS-1:0]              o_rep_on,
+    output logic       [NUM_TAPS-1:0]              o_rep_neg
+);
+
+  localparam int SPC_SUM_W = 11;
+  localparam int KB_W = 7;
+  localparam int NUM_CODE_TAPS = NUM_TAPS - 1;
+
+  function automatic logic [LFSR_W-1:0] stage_mask(input logic [LFSR_STG_W-1:0] stages_m1);
+    logic [LFSR_W:0] ones;
+    ones = (LFSR_W + 1)'(2) << stages_m1;
+    return LFSR_W'(ones - 1'b1);
+  endfunction
+
+  function automatic logic [LFSR_W-1:0] lfsr_step(
+      input logic [LFSR_W-1:0] state, input logic [LFSR_W-1:0] taps, input logic [LFSR_W-1:0] mask);
+    return ((state << 1) | LFSR_W'(^(state & taps))) & mask;
+  endfunction
+
+  logic                            prep_load;
+  logic                            prep_step;
+  logic                            word0_take;
+  logic                            word1_take;
+  logic                            mem_align;
+
+  // stepper
+  logic        [       LFSR_W-1:0] lfsr1_r;
+  logic        [       LFSR_W-1:0] lfsr2_r;
+  logic        [       CHIP_W-1:0] gen_chip_r;
+  logic        [      NOISE_W-1:0] noise_r;
+  logic        [        WIN_W-1:0] code_hist_r;
+  logic        [        WIN_W-1:0] noise_hist_r;
+  logic        [        REL_W-1:0] steps_r;
+  logic        [       LFSR_W-1:0] mask1;
+  logic        [       LFSR_W-1:0] mask2;
+  logic        [       CHIP_W-1:0] next_chip;
+  logic                            reload1;
+  logic                            reload2;
+  logic                            chip_out;
+
+  // memory code and secondary code of the next slot
+  logic        [       CHIP_W-1:0] first_idx;
+  logic        [       CHIP_W+1:0] boundary;
+  logic        [        SEC_W-1:0] sec_prev_idx;
+  logic        [        SEC_W-1:0] sec_next_idx;
+  logic        [              5:0] shift_r;
+  logic        [      CODE_DW-1:0] word0_r;
+  logic        [      CODE_DW-1:0] word1_r;
+  logic        [     WIN_USED-1:0] mem_win_r;
+  logic        [         KB_W-1:0] kb_nxt_r;
+  logic                            sec_before_nxt_r;
+  logic                            sec_after_nxt_r;
+  logic                            mask_nxt_r;
+  code_src_e                       src_nxt_r;
+  logic                            boc_nxt_r;
+  logic        [        SPC_W-1:0] narrow_nxt_r;
+  logic        [        SPC_W-1:0] wide_nxt_r;
+
+  // slot in progress
+  logic                            begin_d_r;
+  logic                            boc_cur_r;
+  logic        [        SPC_W-1:0] narrow_cur_r;
+  logic        [        SPC_W-1:0] wide_cur_r;
+  code_src_e                       src_cur_r;
+  logic        [         KB_W-1:0] kb_cur_r;
+  logic                            sec_before_cur_r;
+  logic                            sec_after_cur_r;
+  logic                            mask_cur_r;
+  logic        [     WIN_USED-1:0] mem_win_cur_r;
+  gen_state_t                      slot_gen_r;
+
+  // tap pipeline
+  logic signed [    SPC_SUM_W-1:0] tap_ofs          [NUM_CODE_TAPS];
+  logic signed [    SPC_SUM_W-1:0] tap_sum          [NUM_CODE_TAPS];
+  logic        [        REL_W-1:0] tap_pos          [NUM_CODE_TAPS];
+  logic        [        REL_W-1:0] tap_pos_r        [NUM_CODE_TAPS];
+  logic        [NUM_CODE_TAPS-1:0] tap_boc_r;
+  logic        [        REL_W-1:0] prompt_pos_r;
+  logic                            run_r;
+  logic        [NUM_CODE_TAPS-1:0] chip_bit;
+  logic        [NUM_CODE_TAPS-1:0] chip_on;
+  logic                            noise_bit;
+
+  // READ-AHEAD SCHEDULE
+  assign prep_load = i_ra_busy && (int'(i_ra_cycle) == PREP_CYCLE);
+  assign prep_step = (steps_r != '0) && !prep_load;
+  assign word0_take = i_ra_busy && (int'(i_ra_cycle) == CODE_RD_CYCLE0 + 2 * int'(i_eng_id) + 1);
+  assign word1_take = i_ra_busy && (int'(i_ra_cycle) == CODE_RD_CYCLE0 + 2 * int'(i_eng_id) + 2);
+  assign mem_align = i_ra_busy && (int'(i_ra_cycle) == CODE_RD_CYCLE0 + 2 * NUM_ENGINES + 2);
+
+  // LFSR STEP
+  assign mask1 = stage_mask(i_cfg.lfsr1.stages_m1);
+  assign mask2 = stage_mask(i_cfg.lfsr2.stages_m1);
+  assign next_chip = (gen_chip_r == i_cfg.len_m1) ? '0 : gen_chip_r + 1'b1;
+  assign reload1 = (next_chip == '0) ||
+      (i_cfg.lfsr1.reload_en && (next_chip == i_cfg.lfsr1.reload_idx));
+  assign reload2 = (next_chip == '0) ||
+      (i_cfg.lfsr2.reload_en && (next_chip == i_cfg.lfsr2.reload_idx));
+  assign chip_out = lfsr1_r[i_cfg.lfsr1.stages_m1] ^ lfsr2_r[i_cfg.lfsr2.stages_m1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      steps_r <= '0;
+    end else if (prep_load) begin
+      steps_r <= i_fresh ? REL_W'(GEN_LEAD) : REL_W'(GEN_LEAD) - i_gen.lead;
+    end else if (prep_step) begin
+      steps_r <= steps_r - 1'b1;
+    end
+  end
+
+  // The generator walks up to GEN_LEAD chips during the read-ahead, one chip
+  // per cycle, so the slot only selects from the history window.
+  always_ff @(posedge i_clk) begin
+    if (prep_load) begin
+      if (i_fresh) begin
+        lfsr1_r      <= i_cfg.lfsr1.init & mask1;
+        lfsr2_r      <= i_cfg.lfsr2.init & mask2;
+        gen_chip_r   <= '0;
+        noise_r      <= '1;
+        code_hist_r  <= '0;
+        noise_hist_r <= '0;
+      end else begin
+        lfsr1_r      <= i_gen.lfsr1;
+        lfsr2_r      <= i_gen.lfsr2;
+        gen_chip_r   <= i_gen.chip;
+        noise_r      <= i_gen.noise;
+        code_hist_r  <= i_gen.code_hist;
+        noise_hist_r <= i_gen.noise_hist;
+      end
+    end else if (prep_step) begin
+      code_hist_r <= {chip_out, code_hist_r[WIN_W-1:1]};
+      noise_hist_r <= {noise_r[NOISE_W-1], noise_hist_r[WIN_W-1:1]};
+      noise_r <= {noise_r[NOISE_W-2:0], noise_r[NOISE_W-1] ^ noise_r[NOISE_W-2]};
+      gen_chip_r <= next_chip;
+      lfsr1_r <= reload1 ? (i_cfg.lfsr1.init & mask1) : lfsr_step(lfsr1_r, i_cfg.lfsr1.taps, mask1);
+      lfsr2_r <= reload2 ? (i_cfg.lfsr2.init & mask2) : lfsr_step(lfsr2_r, i_cfg.lfsr2.taps, mask2);
+    end
+  end
+
+  // WINDOW PLACEMENT
+  // Position 0 of the window is one chip before the base chip, which is the
+  // last prompt chip of the previous slot.
+  assign first_idx = (i_base_chip == '0) ? i_cfg.len_m1 : i_base_chip - 1'b1;
+  assign boundary = (CHIP_W + 2)'(i_cfg.len_m1) + 1'b1 - (CHIP_W + 2)'(first_idx);
+  assign sec_prev_idx = (i_sec_idx == '0) ? i_cfg.sec_len_m1 : i_sec_idx - 1'b1;
+  assign sec_next_idx = (i_sec_idx == i_cfg.sec_len_m1) ? '0 : i_sec_idx + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (prep_load) begin
+      o_code_addr[0] <= i_cfg.mem_base + CODE_AW'(first_idx[CHIP_W-1:6]);
+      o_code_addr[1] <= i_cfg.mem_base + CODE_AW'(first_idx[CHIP_W-1:6]) + 1'b1;
+      shift_r        <= first_idx[5:0];
+      kb_nxt_r       <= (boundary > (CHIP_W + 2)'(WIN_W)) ? KB_W'(WIN_W) : KB_W'(boundary);
+      if (i_base_chip == '0) begin
+        sec_before_nxt_r <= i_cfg.sec_code[sec_prev_idx];
+        sec_after_nxt_r  <= i_cfg.sec_code[i_sec_idx];
+      end else begin
+        sec_before_nxt_r <= i_cfg.sec_code[i_sec_idx];
+        sec_after_nxt_r  <= i_cfg.sec_code[sec_next_idx];
+      end
+      mask_nxt_r   <= i_mask_first;
+      src_nxt_r    <= i_cfg.src;
+      boc_nxt_r    <= i_cfg.boc;
+      narrow_nxt_r <= i_cfg.half_narrow;
+      wide_nxt_r   <= i_cfg.half_wide;
+    end
+  end
+
+  // MEMORY CODE WORDS
+  always_ff @(posedge i_clk) begin
+    if (word0_take) begin
+      word0_r <= i_code_rdata;
+    end
+    if (word1_take) begin
+      word1_r <= i_code_rdata;
+    end
+    if (mem_align) begin
+      mem_win_r <= WIN_USED'({word1_r, word0_r} >> shift_r);
+    end
+  end
+
+  // SLOT HANDOVER
+  // Spacing switches with the first sample at the offset stage, the window one
+  // cycle later at the select stage.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      begin_d_r <= 1'b0;
+    end else begin
+      begin_d_r <= i_begin;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_begin) begin
+      boc_cur_r    <= boc_nxt_r;
+      narrow_cur_r <= narrow_nxt_r;
+      wide_cur_r   <= wide_nxt_r;
+    end
+    if (begin_d_r) begin
+      src_cur_r <= src_nxt_r;
+      kb_cur_r <= kb_nxt_r;
+      sec_before_cur_r <= sec_before_nxt_r;
+      sec_after_cur_r <= sec_after_nxt_r;
+      mask_cur_r <= mask_nxt_r;
+      mem_win_cur_r <= mem_win_r;
+      slot_gen_r <= '{
+          lfsr1: lfsr1_r,
+          lfsr2: lfsr2_r,
+          chip: gen_chip_r,
+          noise: noise_r,
+          code_hist: code_hist_r,
+          noise_hist: noise_hist_r,
+          lead: '0
+      };
+    end
+  end
+
+  assign o_slot_gen = slot_gen_r;
+
+  // TAP OFFSETS
+  assign tap_ofs[TAP_VE] = SPC_SUM_W'(wide_cur_r);
+  assign tap_ofs[TAP_E] = SPC_SUM_W'(narrow_cur_r);
+  assign tap_ofs[TAP_P] = '0;
+  assign tap_ofs[TAP_L] = -SPC_SUM_W'(narrow_cur_r);
+  assign tap_ofs[TAP_VL] = -SPC_SUM_W'(wide_cur_r);
+
+  for (genvar tap = 0; tap < NUM_CODE_TAPS; tap++) begin : g_tap_pos
+    assign tap_sum[tap] = SPC_SUM_W'(i_frac_hi) + tap_ofs[tap];
+    assign tap_pos[tap] = i_rel + REL_W'(tap_sum[tap] >>> 8);
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int tap = 0; tap < NUM_CODE_TAPS; tap++) begin
+      tap_pos_r[tap] <= tap_pos[tap];
+      tap_boc_r[tap] <= boc_cur_r && tap_sum[tap][7];
+    end
+    prompt_pos_r <= i_rel;
+    run_r        <= i_run;
+  end
+
+  // REPLICA SELECT
+  for (genvar tap = 0; tap < NUM_CODE_TAPS; tap++) begin : g_tap_sel
+    logic raw_bit;
+    logic sec_bit;
+    assign raw_bit = (src_cur_r == SRC_MEM) ? mem_win_cur_r[tap_pos_r[tap]] :
+        slot_gen_r.code_hist[HIST_OFS+int'(tap_pos_r[tap])];
+    assign sec_bit = (KB_W'(tap_pos_r[tap]) >= kb_cur_r) ? sec_after_cur_r : sec_before_cur_r;
+    assign chip_bit[tap] = raw_bit ^ sec_bit ^ tap_boc_r[tap];
+    assign chip_on[tap] = !(mask_cur_r && (tap_pos_r[tap] == '0));
+  end
+
+  assign noise_bit = slot_gen_r.noise_hist[HIST_OFS+int'(prompt_pos_r)];
+
+  always_ff @(posedge i_clk) begin
+    o_rep_on  <= {chip_on[TAP_P], chip_on};
+    o_rep_neg <= {chip_bit[TAP_P] ^ noise_bit, chip_bit};
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  property p_lead_range;
+    @(posedge i_clk) disable iff (!i_rst_n) prep_load && !i_fresh |-> int'(i_gen.lead) <= GEN_LEAD;
+  endproperty
+  property p_steps_done;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        i_ra_busy && (int'(i_ra_cycle) == WIN_CYCLE) |-> steps_r == '0;
+  endproperty
+  property p_window_range;
+    @(posedge i_clk) disable iff (!i_rst_n) run_r |-> int'(prompt_pos_r) < WIN_USED - 1;
+  endproperty
+  a_lead_range :
+  assert property (p_lead_range)
+  else $error("sgn_code_gen generator lead out of range");
+  a_steps_done :
+  assert property (p_steps_done)
+  else $error("sgn_code_gen stepper not finished before the slot");
+  a_window_range :
+  assert property (p_window_range)
+  else $error("sgn_code_gen prompt beyond the chip window");
+`endif
+
+endmodule

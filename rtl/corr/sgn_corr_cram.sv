@@ -1,0 +1,189 @@
+// Command RAMs of one engine, with per-entry written flags.
+module sgn_corr_cram
+  import sgn_pkg::*;
+(
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_ra_start,
+    input  logic      [       SLOT_W-1:0] i_ra_slot,
+    input  cram_we_t                      i_cram_we,
+    input  chan_cfg_t                     i_cram_cfg,
+    input  chan_arm_t                     i_cram_arm,
+    input  rate_upd_t                     i_cram_upd,
+    input  code_ofs_t                     i_cram_ofs,
+    input  chan_gen_t                     i_cram_gen,
+    output chan_gen_t                     o_gen,
+    output chan_cfg_t                     o_cfg,
+    output chan_arm_t                     o_arm,
+    output rate_upd_t                     o_upd,
+    output code_ofs_t                     o_ofs,
+    output logic      [CH_PER_ENGINE-1:0] o_gen_valid,
+    output logic      [CH_PER_ENGINE-1:0] o_cfg_valid,
+    output logic      [CH_PER_ENGINE-1:0] o_arm_valid,
+    output logic                          o_upd_new,
+    output logic                          o_ofs_new
+);
+
+  localparam int CH_AW = $clog2(CH_PER_ENGINE);
+
+  function automatic logic [CH_AW-1:0] onehot_index(input logic [CH_PER_ENGINE-1:0] onehot);
+    logic [CH_AW-1:0] index;
+    index = '0;
+    for (int slot = 0; slot < CH_PER_ENGINE; slot++) begin
+      if (onehot[slot]) begin
+        index = CH_AW'(slot);
+      end
+    end
+    return index;
+  endfunction
+
+  logic gen_we;
+  logic cfg_we;
+  logic arm_we;
+  logic upd_we;
+  logic ofs_we;
+  logic [CH_PER_ENGINE-1:0] upd_written_r;
+  logic [CH_PER_ENGINE-1:0] ofs_written_r;
+
+  assign gen_we = |i_cram_we.gen_we;
+  assign cfg_we = |i_cram_we.cfg_we;
+  assign arm_we = |i_cram_we.arm_we;
+  assign upd_we = |i_cram_we.upd_we;
+  assign ofs_we = |i_cram_we.ofs_we;
+
+  // The read address comes from the slot bus, which holds no valid slot
+  // number until the first cycle of reset has passed, so reads are gated.
+  logic ra_read;
+
+  assign ra_read = i_ra_start && i_rst_n;
+
+  // RAMS
+  sgn_ram_sp #(
+      .DEPTH(CH_PER_ENGINE),
+      .WIDTH($bits(chan_gen_t))
+  ) u_gen_ram (
+      .i_clk  (i_clk),
+      .i_en   (gen_we || ra_read),
+      .i_we   (gen_we),
+      .i_addr (gen_we ? onehot_index(i_cram_we.gen_we) : i_ra_slot),
+      .i_wdata(i_cram_gen),
+      .o_rdata(o_gen)
+  );
+
+  sgn_ram_sp #(
+      .DEPTH(CH_PER_ENGINE),
+      .WIDTH($bits(chan_cfg_t))
+  ) u_cfg_ram (
+      .i_clk  (i_clk),
+      .i_en   (cfg_we || ra_read),
+      .i_we   (cfg_we),
+      .i_addr (cfg_we ? onehot_index(i_cram_we.cfg_we) : i_ra_slot),
+      .i_wdata(i_cram_cfg),
+      .o_rdata(o_cfg)
+  );
+
+  sgn_ram_sp #(
+      .DEPTH(CH_PER_ENGINE),
+      .WIDTH($bits(chan_arm_t))
+  ) u_arm_ram (
+      .i_clk  (i_clk),
+      .i_en   (arm_we || ra_read),
+      .i_we   (arm_we),
+      .i_addr (arm_we ? onehot_index(i_cram_we.arm_we) : i_ra_slot),
+      .i_wdata(i_cram_arm),
+      .o_rdata(o_arm)
+  );
+
+  sgn_ram_sp #(
+      .DEPTH(CH_PER_ENGINE),
+      .WIDTH($bits(rate_upd_t))
+  ) u_upd_ram (
+      .i_clk  (i_clk),
+      .i_en   (upd_we || ra_read),
+      .i_we   (upd_we),
+      .i_addr (upd_we ? onehot_index(i_cram_we.upd_we) : i_ra_slot),
+      .i_wdata(i_cram_upd),
+      .o_rdata(o_upd)
+  );
+
+  sgn_ram_sp #(
+      .DEPTH(CH_PER_ENGINE),
+      .WIDTH($bits(code_ofs_t))
+  ) u_ofs_ram (
+      .i_clk  (i_clk),
+      .i_en   (ofs_we || ra_read),
+      .i_we   (ofs_we),
+      .i_addr (ofs_we ? onehot_index(i_cram_we.ofs_we) : i_ra_slot),
+      .i_wdata(i_cram_ofs),
+      .o_rdata(o_ofs)
+  );
+
+  // WRITTEN FLAGS
+  // RAM contents are unknown after reset, so every entry has a written flag.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_gen_valid <= '0;
+      o_cfg_valid <= '0;
+      o_arm_valid <= '0;
+    end else begin
+      o_gen_valid <= o_gen_valid | i_cram_we.gen_we;
+      o_cfg_valid <= o_cfg_valid | i_cram_we.cfg_we;
+      o_arm_valid <= o_arm_valid | i_cram_we.arm_we;
+    end
+  end
+
+  // A write to the update or offset group is noted per channel until the
+  // channel's next read-ahead, so two writes between read-aheads still count
+  // although their seq toggles cancel. A generation write forgets earlier
+  // writes, so only updates written after an assign, arm or stop survive the
+  // reinitialization, whenever the read-ahead falls.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_written_r <= '0;
+      ofs_written_r <= '0;
+      o_upd_new     <= 1'b0;
+      o_ofs_new     <= 1'b0;
+    end else begin
+      for (int slot = 0; slot < CH_PER_ENGINE; slot++) begin
+        if (i_cram_we.upd_we[slot]) begin
+          upd_written_r[slot] <= 1'b1;
+        end else if (i_cram_we.gen_we[slot] || (i_ra_start && (int'(i_ra_slot) == slot))) begin
+          upd_written_r[slot] <= 1'b0;
+        end
+        if (i_cram_we.ofs_we[slot]) begin
+          ofs_written_r[slot] <= 1'b1;
+        end else if (i_cram_we.gen_we[slot] || (i_ra_start && (int'(i_ra_slot) == slot))) begin
+          ofs_written_r[slot] <= 1'b0;
+        end
+      end
+      if (i_ra_start) begin
+        o_upd_new <= upd_written_r[i_ra_slot];
+        o_ofs_new <= ofs_written_r[i_ra_slot];
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  property p_no_write_at_read;
+    @(posedge i_clk) disable iff (!i_rst_n) i_ra_start |-> i_cram_we == '0;
+  endproperty
+  property p_one_write;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        i_cram_we
+    );
+  endproperty
+  property p_read_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) i_ra_start |-> int'(i_ra_slot) < CH_PER_ENGINE;
+  endproperty
+  a_no_write_at_read :
+  assert property (p_no_write_at_read)
+  else $error("sgn_corr_cram command RAM write in a read-ahead cycle");
+  a_one_write :
+  assert property (p_one_write)
+  else $error("sgn_corr_cram more than one command RAM write");
+  a_read_slot :
+  assert property (p_read_slot);
+`endif
+
+endmodule
