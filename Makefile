@@ -3,9 +3,14 @@ SHELL := /bin/bash
 
 BUILD ?= build
 VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
 PYTHON ?= python3
 SEED ?= 1
+TEST_JOBS ?= 4
 RTL_F := rtl/sgn_top.f
+LINT_WAIVERS := rtl/lint_waivers.vlt
+KNOWN_ISSUES := doc/known_issues.rst
 
 # Testbench build: random initial state, assertions on, warnings reported.
 VL_TB_FLAGS := --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
@@ -21,7 +26,95 @@ endef
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-.PHONY: all test lint elab $(addprefix test-,$(TESTS))
+.PHONY: all test lint elab mutants synth pnr $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS))
 all: lint elab test
 
-test: $(addprefix test-,$(TESTS))
+# LINT
+# A cast to a width parameter is useless only for the parameter values that
+# happen to match, so slang's useless-cast rule stays off.
+SLANG_FLAGS := -Wextra -Wno-useless-cast -Werror
+
+lint:
+	mkdir -p $(BUILD)/lint
+	$(VERILATOR) --lint-only -Wall --top-module sgn_top $(LINT_WAIVERS) -f $(RTL_F) \
+		> $(BUILD)/lint/verilator.log 2>&1 || { cat $(BUILD)/lint/verilator.log; echo "lint: verilator failed"; exit 1; }
+	$(SLANG) -f $(RTL_F) --top sgn_top $(SLANG_FLAGS) \
+		> $(BUILD)/lint/slang.log 2>&1 || { cat $(BUILD)/lint/slang.log; echo "lint: slang failed"; exit 1; }
+	@echo "lint: verilator -Wall and slang clean on $(RTL_F)"
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys > /dev/null 2>&1 \
+		|| { grep -iE -A8 "error|warning" $(BUILD)/elab/yosys.log | head -80; echo "elab: failed, see $(BUILD)/elab/yosys.log"; exit 1; }
+	@echo "elab: no latch, logic loop, undriven or multiply driven net in sgn_top"
+
+# TESTS
+# Prerequisites of test targets (a testbench build that several tests share)
+# are made once, alongside the tests that have none. The tests that depend on
+# them run after, so no two sub-makes build the same thing at once. Every
+# test leaves a log and an exit code in $(BUILD)/results. A test counts as
+# passed only if it exits 0 and prints "N passed, 0 failed" with N above zero
+# and no such line with failures.
+KNOWN_TESTS = $(shell grep -o '``test-[A-Za-z0-9_.-]*``' $(KNOWN_ISSUES) | tr -d '`' | sort -u)
+
+$(addprefix result-,$(TESTS)): result-%:
+	@rc=0; $(MAKE) --no-print-directory test-$* > $(BUILD)/results/$*.log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ]; then \
+	  grep -Eq '^[0-9]+ passed, [1-9][0-9]* failed' $(BUILD)/results/$*.log && rc=97; \
+	  grep -Eq '^[1-9][0-9]* passed, 0 failed' $(BUILD)/results/$*.log || rc=98; \
+	fi; \
+	echo $$rc > $(BUILD)/results/$*.rc; \
+	if [ $$rc -eq 0 ]; then echo "test-$*: passed"; else echo "test-$*: failed (exit $$rc, $(BUILD)/results/$*.log)"; fi
+
+test:
+	@test -f $(KNOWN_ISSUES) || { echo "test: $(KNOWN_ISSUES) is missing"; exit 1; }
+	@test -n "$(strip $(TESTS))" || { echo "test: no test is registered"; echo "0 passed, 1 failed"; exit 1; }
+	@rm -rf $(BUILD)/results && mkdir -p $(BUILD)/results
+	@db=$$($(MAKE) -pq --no-print-directory $(addprefix test-,$(TESTS)) 2> /dev/null \
+	  | grep -E '^test-[A-Za-z0-9_.-]+:[^=]*[^[:space:]=][[:space:]]*$$' \
+	  | awk -F: -v list=" $(TESTS) " 'index(list, " " substr($$1, 6) " ")' | sort -u || true); \
+	dependent=$$(printf '%s\n' "$$db" | sed -nE 's/^test-([A-Za-z0-9_.-]+):.*/\1/p'); \
+	shared=$$(printf '%s\n' "$$db" | sed -E 's/^[^:]*://' | tr ' ' '\n' | grep -v '^|$$' | sort -u | grep . || true); \
+	independent=""; \
+	for name in $(TESTS); do printf '%s\n' $$dependent | grep -qx "$$name" || independent="$$independent result-$$name"; done; \
+	if [ -n "$$shared" ]; then \
+	  ( rc=0; $(MAKE) --no-print-directory -k -j$(TEST_JOBS) $$shared > $(BUILD)/results/shared.log 2>&1 || rc=$$?; \
+	    echo $$rc > $(BUILD)/results/shared.rc ) & \
+	fi; \
+	[ -z "$$independent" ] || $(MAKE) --no-print-directory -j$(TEST_JOBS) $$independent; \
+	wait; \
+	jobs=$(TEST_JOBS); \
+	if [ -n "$$shared" ] && [ "$$(cat $(BUILD)/results/shared.rc)" != 0 ]; then \
+	  echo "test: shared prerequisites failed to build, see $(BUILD)/results/shared.log"; jobs=1; \
+	fi; \
+	[ -z "$$dependent" ] || $(MAKE) --no-print-directory -j$$jobs $$(printf ' result-%s' $$dependent)
+	@passed=0; failed=0; known=""; fixed=""; \
+	for name in $(TESTS); do \
+	  rc=$$(cat $(BUILD)/results/$$name.rc 2>/dev/null || echo 96); \
+	  listed=no; for item in $(KNOWN_TESTS); do [ "$$item" = "test-$$name" ] && listed=yes; done; \
+	  if [ "$$rc" = 0 ]; then passed=$$((passed + 1)); [ $$listed = yes ] && fixed="$$fixed test-$$name"; \
+	  elif [ $$listed = yes ]; then known="$$known test-$$name"; \
+	  else failed=$$((failed + 1)); fi; \
+	done; \
+	[ -z "$$fixed" ] || echo "listed as known issues but passed:$$fixed"; \
+	[ -z "$$known" ] || echo "known issues (failed, not counted below):$$known"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+# MUTANTS
+mutants:
+	bash dv/mutants/run.sh
+
+# SYNTHESIS AND LAYOUT (ASAP7, not part of CI)
+ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(abspath $(BUILD))/orfs REPO_ROOT=$(CURDIR)
+
+synth:
+	test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	$(ORFS_MAKE) synth
+
+pnr:
+	test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	$(ORFS_MAKE) finish
+	$(PYTHON) syn/signoff_check.py $(abspath $(BUILD))/orfs/logs/asap7/sgn_top/base

@@ -1,0 +1,208 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written. The review worked
+concrete cases through the plan (ordinary operation, limits, errors and mode
+changes, and the budgets) and kept only faults that it could show with a
+failing case. Each fault below gives that case, its severity, the fix taken
+into the architecture and the test that covers it.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 30 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - DR-01
+     - One FIFO overflow at an exact 6:1 clock ratio closes a block early at
+       about 16 samples. The 48 missing positions can never be made up, the
+       backlog causes the next drop, and delivery settles near 25% of the
+       samples.
+     - high
+     - A block always holds 64 arrived samples. A gap is a marker (offset and
+       count) inside the block, a second gap merges into the first, and after
+       a gap the backlog is discarded back to its nominal level.
+     - no test yet
+   * - DR-02
+     - A 12-sample drop while the NCOs advance only over processed samples.
+       L5/E5a replicas fall 2 chips behind and lose lock, C/A falls 0.2 chip
+       behind with a biased and unflagged measurement, and every carrier
+       slips.
+     - high
+     - At the marker the carrier phase gains count times rate through a
+       multiply, and the code phase gains the same, with the LFSRs stepped
+       forward during the read-ahead.
+     - no test yet
+   * - DR-03
+     - A sample-domain reset alone returns the write pointer to 0, the read
+       side replays 11 old entries, and a sample index restarted at 0 stalls
+       measurement epochs and arm targets for seconds. A 2-cycle processing
+       reset can also be missed by the sample side.
+     - high
+     - The FIFO has a reset handshake with stretched, synchronized requests,
+       and the read side sees it empty until the sample side acknowledges.
+       The sample index lives in the processing domain, and the first entry
+       after a sample-domain reset carries a restart bit (time-lost gap).
+     - no test yet
+   * - DR-04
+     - The host reassigns a channel while a stale dump still causes a requeue,
+       or while a narrow job for the old PRN runs. The request, job and arm
+       pass the tag check under the new tag and arm the old satellite's epoch
+       on the new PRN. A restart by the sequencer keeps the tag, so old bit
+       sync and loop mode survive.
+     - high
+     - Requests, jobs and arms carry the tag of the report that caused them
+       and are dropped when stale. Sequencer stops and starts increment the
+       tag, and the loop processor and lock monitor reinitialize a channel
+       when its tag changes.
+     - no test yet
+   * - DR-05
+     - A 4-bit tag wraps within 8 us of host commands, well inside the 42 us
+       dump window and a 20-epoch coherent sum, so an old update is accepted.
+     - low
+     - The tag is 8 bits wide, and a tag change reinitializes the channel
+       (DR-04).
+     - no test yet
+   * - DR-06
+     - An E5a-Q channel restarted from its partner starts its secondary index
+       at 0. Every dump carries a wrong sign pattern, the pilot PLL and long
+       coherent sums fail, and the channel cycles through requeue and drop.
+       E1-C and L5-Q behave the same way.
+     - high
+     - The arm carries the secondary index, derived for partner handoffs from
+       the partner's epoch count since its edge. The lock monitor runs
+       secondary sync, one rotation per cycle, and sends an epoch-tagged
+       correction. Pilot atan2 and long sums wait for sync.
+     - no test yet
+   * - DR-07
+     - A genuine PRN 20 dB below a strong one at the same Doppler. TLM and HOW
+       words are common to all GPS satellites, so 29 or more bits agree in a
+       row once per subframe and the weak channel is dropped as a
+       cross-correlation.
+     - high
+     - Agreement is required in three disjoint 32-bit windows in a row.
+     - no test yet
+   * - DR-08
+     - A false lock W on a strong signal S. Each bit of W ends up to 1 ms
+       before the matching bit of S, so W is compared against S shifted by one
+       bit, agrees about 16 times in 32, and the false lock is never found.
+     - medium
+     - Stored bit signs keep the sample index of their bit end, and two bits
+       are compared only when their ends lie within half a bit.
+     - no test yet
+   * - DR-09
+     - A BOC side peak is found at dump n. The loop update tagged n+1 and the
+       re-centring offset from the sequencer go into the same pending slot,
+       so one of them is lost. Either the NCO is no longer the sum of the
+       commanded rates or the side-peak lock stays.
+     - medium
+     - A separate one-epoch code offset with its own epoch tag, never touched
+       by loop updates. The slewed epoch is flagged to the loop processor.
+     - no test yet
+   * - DR-10
+     - The first inverse FFT frame of a bin follows the forward frame that
+       fills its reorder bank, so the one-port bank is read and written in
+       the same cycles for one pipeline depth. The last inverse frame of each
+       bin has the same conflict.
+     - low
+     - A bubble of one pipeline depth before those frames, about 0.01% of the
+       search budget.
+     - no test yet
+   * - DR-11
+     - Reuse jobs J1 and J2 with a narrow job between them. J2 combines 8,192
+       fresh samples with 32,768 samples from before J1, 4.7 ms older, sums
+       two code phases and arms the wrong epoch without a flag.
+     - medium
+     - The capture keeps a capture number and a count of unbroken samples. A
+       reuse job that does not fit runs as a normal job and says so, and
+       every result carries the capture number.
+     - no test yet
+   * - DR-12
+     - A job that waits for K x N new samples can never meet the C/A search
+       target, because the wait alone is 3.68 M cycles and the processing
+       adds 1.72 M.
+     - medium
+     - The capture RAM records as a ring while idle, and a job starts at once
+       on the newest unbroken samples. The target is timed from the job push
+       with at least 10 ms already captured.
+     - no test yet
+   * - DR-13
+     - The measurement latches code and carrier at index X, but C/N0 and lock
+       flags are read when the record is built, up to 100 ms later and after
+       the PLL has locked or the channel was requeued. An RTK filter then
+       accepts an invalid carrier phase.
+     - medium
+     - The lock monitor keeps the current C/N0 and flags in a register array
+       that the latch copies at the epoch sample.
+     - no test yet
+   * - DR-14
+     - An L5 channel handed off from L1 with 30 m of ionospheric delay on L1
+       starts 0.8 L5 chip late. Its prompt power looks like 25 dB-Hz, the
+       fast outage detector drops it within 40 ms, and every restart repeats
+       the offset.
+     - medium
+     - A signed code offset per channel, written by the host, is applied on
+       partner arms. After a start the outage detector is held off until
+       prompt power exceeds very-early and very-late or a programmable time
+       has passed.
+     - no test yet
+   * - DR-15
+     - The root cause of DR-02 seen as requeue storms. Every L5/E5a channel
+       is lost after any gap of 9 or more samples, although the gap count is
+       exact.
+     - medium
+     - As DR-02.
+     - no test yet
+
+Later findings
+--------------
+
+A later review of the same architecture found the cases below. They are open,
+and each is also listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 30 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - DR-16
+     - Genuine weak GPS satellites share about 600 almanac bits with strong
+       ones, so the three-window cross-correlation test of DR-07 still drops
+       them. Pilot channels carry no data, so after secondary removal their
+       signs always match.
+     - high
+     - open
+     - no test yet
+   * - DR-17
+     - A channel that was reassigned or stopped is reported with the lock
+       flags and C/N0 of the previous satellite.
+     - medium
+     - open
+     - no test yet
+   * - DR-18
+     - Merged gaps in one block can exceed the 8-bit gap advance without
+       setting time-lost.
+     - high
+     - open
+     - no test yet
+   * - DR-19
+     - A stopped sample clock is neither detected nor flagged.
+     - medium
+     - open
+     - no test yet
+   * - DR-20
+     - The point at which a DMA record becomes visible to the host was not
+       defined.
+     - medium
+     - open
+     - no test yet

@@ -1,0 +1,132 @@
+Mutants
+=======
+
+We measure how well the tests catch real faults with 30 deliberate test bugs,
+each a one-line change to the RTL. A mutant is applied only to a copy of
+``rtl/`` under ``build/mutants/``, never to the product, and it is run against
+the make target that its row names. The rows are kept in
+``dv/mutants/mutants.tsv``.
+
+Shares
+------
+
+The 30 mutants are split over the units as below. Half of them sit in control
+logic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - draw name
+     - files
+     - mutants
+     - control
+   * - sample interface
+     - ``sample``
+     - ``rtl/fe/``
+     - 4
+     - 2
+   * - acquisition
+     - ``acquisition``
+     - ``rtl/acq/``
+     - 7
+     - 4
+   * - code and carrier generation
+     - ``codegen``
+     - ``rtl/corr/sgn_code_gen*``, ``sgn_nco*``, ``sgn_lfsr*``
+     - 3
+     - 1
+   * - correlator array
+     - ``correlator``
+     - other files of ``rtl/corr/``
+     - 4
+     - 2
+   * - tracking loop processor
+     - ``tlp``
+     - ``rtl/tlp/``
+     - 4
+     - 2
+   * - lock monitor and recovery
+     - ``lock``
+     - ``rtl/lock/``
+     - 4
+     - 2
+   * - measurement and host
+     - ``host``
+     - ``rtl/host/``
+     - 4
+     - 2
+
+Drawing
+-------
+
+A unit's share is drawn once, when the unit's own tests first pass, and the
+new rows are committed before any of them is run:
+
+::
+
+   dv/mutants/draw.sh UNIT COUNT SEED TEST [CONTROL]
+
+The script collects candidate lines from the unit's files and draws them with
+``shuf`` from a seeded random source, so a draw can be repeated. Blank lines,
+comments, directives, declarations, process headers and the assertions at the
+end of each module are never drawn. A line counts as control when it holds a
+condition (``if``, ``case``, ``?``, a comparison, ``&&``, ``||`` or ``!``) or
+assigns a signal whose name contains valid, ready, full, empty, state, busy,
+req, ack, pulse or en. Every other line is datapath.
+
+Each drawn line gets one operator from the fixed list in
+``dv/mutants/operators.txt``, picked by the seed among those whose pattern
+matches the line, and only the first match is replaced. The operators swap
+comparisons, logical and bitwise operators, additions and shifts, flip
+one-bit constants or invert a branch condition. A line that none of them
+matches has its assigned value forced to zero.
+
+The table columns are: id, unit, file, line, old text, new text, kind, make
+target, operator and waiver. The make target may be changed to a better test
+before the rows are committed. Later draws only add rows. A row leaves the
+table only if its mutant does not build or its line is gone.
+
+Running
+-------
+
+``make mutants`` runs the rows of the units listed in
+``dv/mutants/enabled.txt``. A unit is added there in the change where its own
+tests first pass. With no unit listed the run says so and runs nothing.
+
+For each row the runner copies ``rtl/`` into ``build/mutants/<id>/``, links
+the rest of the repository beside it, checks that the line still reads as the
+old text (a line that moved is found again when its text is unique), replaces
+it and runs the row's make target in that tree. The results are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - meaning
+     - accepted
+   * - killed
+     - the test ran and reported a failure (a failing check, an assertion or
+       the cycle watchdog)
+     - yes
+   * - survived
+     - the test passed
+     - only with a waiver
+   * - error
+     - the build failed or the test stopped without reporting a failure
+     - no
+   * - time-out
+     - the run exceeded ``MUTANT_TIMEOUT`` seconds
+     - no
+   * - line gone
+     - the old text is no longer in the file
+     - no
+
+A survivor gets a new test, or a proof that it is equivalent (eqy or mcy).
+At most two rows may carry a waiver, each with its reason in the waiver
+column.
+
+Results
+-------
+
+No unit's share has been drawn yet, so no mutant has been run.

@@ -1,0 +1,32 @@
+export PLATFORM = asap7
+export DESIGN_NAME = sgn_top
+export DESIGN_NICKNAME = sgn_top
+
+# SOURCES
+REPO_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(shell sed -e 's|//.*||' $(REPO_ROOT)/rtl/sgn_top.f))
+export SDC_FILE = $(REPO_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+# Adders are left to the generic techmap instead of the platform's full-adder cells.
+export ADDER_MAP_FILE :=
+
+# MACROS
+# Memory macros instantiated through the RAM wrapper. None are mapped yet.
+SGN_MACROS =
+export ADDITIONAL_LEFS = $(foreach macro,$(SGN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SGN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
