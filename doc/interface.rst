@@ -571,11 +571,19 @@ bursts are outstanding. Space is allocated when a record is accepted, but
 earlier record has an OKAY response, and only then is the ``REC`` interrupt
 status set. Records are never announced before they are in memory.
 
-A SLVERR or DECERR response stops the writer. ``DMA_STATUS.ERROR`` and the
-``DMA_ERR`` interrupt status are set, ``WR_PTR`` stays at the last good
-record, and records are dropped until the host clears ``DMA_CTRL.ENABLE``. While
-disabled, records are dropped and counted. Setting ``ENABLE`` copies ``RD_PTR``
-into ``WR_PTR`` and clears ``ERROR``.
+A SLVERR or DECERR response stops the writer (EXOKAY counts as success).
+``DMA_STATUS.ERROR`` and the ``DMA_ERR`` interrupt status are set, ``WR_PTR``
+stays at the last good record, and the failed record, the records behind it
+and every later record are dropped and counted until the host clears
+``DMA_CTRL.ENABLE``, so records written plus ``REC_DROP`` always equals records
+presented. While disabled, records are dropped and counted, but records
+already accepted finish and commit. Setting ``ENABLE`` copies ``RD_PTR`` into
+``WR_PTR`` and clears ``ERROR`` once no burst is outstanding, and records are
+dropped until then.
+
+A dump of a channel not enabled in ``CORR_EN``, and an event while
+``EVENT_EN`` is clear, is not a record and takes no sequence number. The
+writer takes at most one dump every other cycle from the dump queue.
 
 Interrupts
 ----------
@@ -618,8 +626,10 @@ clear of the same bit in the same cycle leave the bit set.
 Registers
 ---------
 
-All registers are 32 bits at 32-bit aligned addresses. Writes honour
-``wstrb`` per byte. Reads of write-only fields return zero. An access to an
+All registers are 32 bits at 32-bit aligned addresses, and address bits 1:0
+are ignored. Writes honour ``wstrb`` per byte. A read returns its data three
+cycles after the address is taken, and a write takes effect in the cycle after
+both its address and data are held. Reads of write-only fields return zero. An access to an
 unmapped address completes with SLVERR, and a write there has no effect.
 Reads and writes to the same address in the same cycle are ordered write
 first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
@@ -646,7 +656,8 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``STATUS``
      - RO/W1C
      - 0
-     - 0 ``TIME_LOST`` (sticky, W1C), 1 ``STALLED`` (live)
+     - 0 ``TIME_LOST`` (sticky, W1C), 1 ``STALLED`` (set by a stall,
+       cleared when the sample index next moves)
    * - 0x0010
      - ``SAMPLE_INDEX_LO``
      - RO
@@ -690,15 +701,15 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
    * - 0x0200
      - ``DC_CTRL``
      - RW
-     - 0
-     - 0 L1 enable, 1 L5 enable, 7:4 L1 shift k, 11:8 L5 shift k (0 reads
-       as 1)
+     - 0x110
+     - 0 L1 enable, 1 L5 enable, 7:4 L1 shift k, 11:8 L5 shift k (a written
+       0 is stored as 1)
    * - 0x0204
      - ``BLANK_CTRL``
      - RW
-     - 0
-     - 0 L1 enable, 1 L5 enable, 8:4 R (0 reads as 1, above 16 as 16),
-       23:16 H
+     - 0x010
+     - 0 L1 enable, 1 L5 enable, 8:4 R (a written 0 is stored as 1, above
+       16 as 16), 23:16 H
    * - 0x0208
      - ``AGC_CTRL``
      - RW
@@ -723,7 +734,8 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``CMD``
      - C
      - 
-     - 5:0 channel, 10:8 opcode (``cmd_op_e``)
+     - 5:0 channel, 10:8 opcode (``cmd_op_e``); an opcode of 0, 6 or 7 or a
+       channel above 59 completes OKAY and issues nothing
    * - 0x0404
      - ``CMD_STATUS``
      - RO
@@ -860,7 +872,7 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - C
      - 0
      - bits 63:32; the write stores ``{HI, LO}`` at ``CODE_ADDR`` and
-       increments ``CODE_ADDR``
+       increments ``CODE_ADDR``, and its response follows the RAM write
    * - 0x0900
      - ``DMA_CTRL``
      - RW
@@ -920,9 +932,9 @@ Where requests meet
 
    * - case
      - outcome
-   * - ``CMD`` write while a command is pending
+   * - any register write while a command or a code RAM word is pending
      - The write is not accepted (``awready`` and ``wready`` stay low) until
-       the pending command is taken by the arbiter. Nothing is lost.
+       the pending command or word is taken. Nothing is lost.
    * - staging write while its command is pending
      - The ``CMD`` write copies the staging registers, so the pending command
        is unchanged and the write prepares the next command.

@@ -1,0 +1,4 @@
+TESTS += regs_header
+
+test-regs_header:
+	$(PYTHON) sw/check_regs_header.py

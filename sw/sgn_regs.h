@@ -1,0 +1,212 @@
+#ifndef SGN_REGS_H
+#define SGN_REGS_H
+
+#include <stdint.h>
+
+/* REGISTER OFFSETS */
+#define SGN_REG_ID              0x0000u
+#define SGN_REG_VERSION         0x0004u
+#define SGN_REG_STATUS          0x000Cu
+#define SGN_REG_SAMPLE_INDEX_LO 0x0010u
+#define SGN_REG_SAMPLE_INDEX_HI 0x0014u
+#define SGN_REG_GAP_COUNT       0x0018u
+#define SGN_REG_GAP_SAMPLES     0x001Cu
+#define SGN_REG_DUMP_LOST       0x0020u
+#define SGN_REG_STALL_LIMIT     0x0024u
+#define SGN_REG_IRQ_STATUS      0x0100u
+#define SGN_REG_IRQ_ENABLE      0x0104u
+#define SGN_REG_DC_CTRL         0x0200u
+#define SGN_REG_BLANK_CTRL      0x0204u
+#define SGN_REG_AGC_CTRL        0x0208u
+#define SGN_REG_AGC_SEQ         0x020Cu
+#define SGN_REG_AGC_L1_BIN0     0x0210u
+#define SGN_REG_AGC_L1_BIN1     0x0214u
+#define SGN_REG_AGC_L1_BIN2     0x0218u
+#define SGN_REG_AGC_L1_BIN3     0x021Cu
+#define SGN_REG_AGC_L1_SAT      0x0220u
+#define SGN_REG_AGC_L1_BLANK    0x0224u
+#define SGN_REG_AGC_L1_POWER    0x0228u
+#define SGN_REG_AGC_L5_BIN0     0x0230u
+#define SGN_REG_AGC_L5_BIN1     0x0234u
+#define SGN_REG_AGC_L5_BIN2     0x0238u
+#define SGN_REG_AGC_L5_BIN3     0x023Cu
+#define SGN_REG_AGC_L5_SAT      0x0240u
+#define SGN_REG_AGC_L5_BLANK    0x0244u
+#define SGN_REG_AGC_L5_POWER    0x0248u
+#define SGN_REG_CMD             0x0400u
+#define SGN_REG_CMD_STATUS      0x0404u
+#define SGN_REG_CODE_CTRL       0x0410u
+#define SGN_REG_CODE_LEN        0x0414u
+#define SGN_REG_LFSR1_POLY      0x0418u
+#define SGN_REG_LFSR1_CTRL      0x041Cu
+#define SGN_REG_LFSR2_POLY      0x0420u
+#define SGN_REG_LFSR2_CTRL      0x0424u
+#define SGN_REG_SPACING         0x0428u
+#define SGN_REG_SEC_CODE0       0x0430u
+#define SGN_REG_SEC_CODE1       0x0434u
+#define SGN_REG_SEC_CODE2       0x0438u
+#define SGN_REG_SEC_CODE3       0x043Cu
+#define SGN_REG_ARM_TARGET_FRAC 0x0440u
+#define SGN_REG_ARM_TARGET_LO   0x0444u
+#define SGN_REG_ARM_TARGET_HI   0x0448u
+#define SGN_REG_ARM_PERIOD_FRAC 0x044Cu
+#define SGN_REG_ARM_PERIOD_INT  0x0450u
+#define SGN_REG_ARM_EPOCH       0x0454u
+#define SGN_REG_ARM_CARR_RATE   0x0458u
+#define SGN_REG_ARM_CODE_RATE   0x045Cu
+#define SGN_REG_ARM_CODE_OFS    0x0460u
+#define SGN_REG_UPD_CARR_RATE   0x0470u
+#define SGN_REG_UPD_CODE_RATE   0x0474u
+#define SGN_REG_UPD_EPOCH       0x0478u
+#define SGN_REG_OFS_RATE        0x0480u
+#define SGN_REG_OFS_EPOCH       0x0484u
+#define SGN_REG_CH_STATE        0x0500u
+#define SGN_REG_CODE_ADDR       0x0800u
+#define SGN_REG_CODE_DATA_LO    0x0804u
+#define SGN_REG_CODE_DATA_HI    0x0808u
+#define SGN_REG_DMA_CTRL        0x0900u
+#define SGN_REG_DMA_STATUS      0x0904u
+#define SGN_REG_RING_BASE_LO    0x0908u
+#define SGN_REG_RING_BASE_HI    0x090Cu
+#define SGN_REG_RING_SIZE_LOG2  0x0910u
+#define SGN_REG_RD_PTR          0x0914u
+#define SGN_REG_WR_PTR          0x0918u
+#define SGN_REG_REC_DROP        0x091Cu
+#define SGN_REG_CORR_EN_LO      0x0920u
+#define SGN_REG_CORR_EN_HI      0x0924u
+
+#define SGN_NUM_CHANNELS 60u
+#define SGN_CH_STATE(ch) (SGN_REG_CH_STATE + 4u * (uint32_t)(ch))
+
+/* IDENTIFICATION */
+#define SGN_ID_VALUE      0x53474E31u
+#define SGN_VERSION_VALUE 0x00010000u
+
+/* STATUS */
+#define SGN_STATUS_TIME_LOST (1u << 0)
+#define SGN_STATUS_STALLED   (1u << 1)
+
+/* INTERRUPT BITS */
+#define SGN_IRQ_REC       (1u << 0)
+#define SGN_IRQ_DMA_ERR   (1u << 1)
+#define SGN_IRQ_REC_DROP  (1u << 2)
+#define SGN_IRQ_GAP       (1u << 3)
+#define SGN_IRQ_TIME_LOST (1u << 4)
+#define SGN_IRQ_DUMP_LOST (1u << 5)
+#define SGN_IRQ_STALL     (1u << 6)
+#define SGN_IRQ_AGC       (1u << 7)
+
+/* SAMPLE INTERFACE FIELDS */
+#define SGN_DC_CTRL_L1_EN       (1u << 0)
+#define SGN_DC_CTRL_L5_EN       (1u << 1)
+#define SGN_DC_CTRL_L1_K(k)     (((uint32_t)(k) & 0xFu) << 4)
+#define SGN_DC_CTRL_L5_K(k)     (((uint32_t)(k) & 0xFu) << 8)
+#define SGN_BLANK_CTRL_L1_EN    (1u << 0)
+#define SGN_BLANK_CTRL_L5_EN    (1u << 1)
+#define SGN_BLANK_CTRL_RUN(r)   (((uint32_t)(r) & 0x1Fu) << 4)
+#define SGN_BLANK_CTRL_HOLD(h)  (((uint32_t)(h) & 0xFFu) << 16)
+#define SGN_AGC_CTRL_LOG2(w)    ((uint32_t)(w) & 0x1Fu)
+
+/* CHANNEL COMMANDS */
+#define SGN_CMD_ASSIGN 1u
+#define SGN_CMD_ARM    2u
+#define SGN_CMD_RATE   3u
+#define SGN_CMD_OFFSET 4u
+#define SGN_CMD_STOP   5u
+#define SGN_CMD(op, ch)        ((((uint32_t)(op) & 0x7u) << 8) | ((uint32_t)(ch) & 0x3Fu))
+#define SGN_CMD_STATUS_BUSY    (1u << 0)
+
+#define SGN_CODE_CTRL_SRC_MEM        (1u << 0)
+#define SGN_CODE_CTRL_BOC            (1u << 1)
+#define SGN_CODE_CTRL_BAND_L5        (1u << 2)
+#define SGN_CODE_CTRL_SEC_LEN_M1(n)  (((uint32_t)(n) & 0x7Fu) << 16)
+#define SGN_CODE_LEN_LEN_M1(n)       ((uint32_t)(n) & 0x3FFFu)
+#define SGN_CODE_LEN_MEM_BASE(a)     (((uint32_t)(a) & 0x7FFu) << 16)
+#define SGN_LFSR_POLY(taps, init)    (((uint32_t)(init) << 16) | ((uint32_t)(taps) & 0xFFFFu))
+#define SGN_LFSR_CTRL_STAGES_M1(n)   ((uint32_t)(n) & 0xFu)
+#define SGN_LFSR_CTRL_RELOAD_IDX(i)  (((uint32_t)(i) & 0x3FFFu) << 16)
+#define SGN_LFSR_CTRL_RELOAD_EN      (1u << 31)
+#define SGN_SPACING(narrow, wide)    ((((uint32_t)(wide) & 0x1FFu) << 16) | ((uint32_t)(narrow) & 0x1FFu))
+#define SGN_ARM_EPOCH(epoch, sec)    ((((uint32_t)(sec) & 0x7Fu) << 16) | ((uint32_t)(epoch) & 0xFFFFu))
+
+#define SGN_CH_STATE_TAG(v) ((uint32_t)(v) & 0xFFu)
+#define SGN_CH_STATE_RUN    (1u << 8)
+
+/* DMA FIELDS */
+#define SGN_DMA_CTRL_ENABLE       (1u << 0)
+#define SGN_DMA_CTRL_EVENT_EN     (1u << 1)
+#define SGN_DMA_STATUS_ERROR      (1u << 0)
+#define SGN_DMA_STATUS_IDLE       (1u << 1)
+#define SGN_DMA_STATUS_RESP(v)    (((uint32_t)(v) >> 2) & 0x3u)
+
+/* RECORDS */
+#define SGN_REC_UNIT_BYTES 32u
+#define SGN_REC_CORR       0x01u
+#define SGN_REC_EVENT      0x10u
+#define SGN_REC_NO_CHANNEL 0xFFu
+#define SGN_CORR_REC_UNITS  2u
+#define SGN_EVENT_REC_UNITS 1u
+
+#define SGN_EV_GAP       0x01u
+#define SGN_EV_TIME_LOST 0x02u
+#define SGN_EV_DUMP_LOST 0x03u
+#define SGN_EV_STALL     0x04u
+
+#define SGN_TL_SATURATED 1u
+#define SGN_TL_RESTART   2u
+#define SGN_TL_STALL     3u
+#define SGN_TL_OVERRANGE 4u
+
+#define SGN_FLAG_LATE      (1u << 0)
+#define SGN_FLAG_BLANK     (1u << 1)
+#define SGN_FLAG_GAP       (1u << 2)
+#define SGN_FLAG_TIME_LOST (1u << 3)
+#define SGN_FLAG_SLEWED    (1u << 4)
+#define SGN_FLAG_FIRST     (1u << 5)
+#define SGN_FLAG_DUMP_LOST (1u << 6)
+
+#define SGN_TAP_VE 0u
+#define SGN_TAP_E  1u
+#define SGN_TAP_P  2u
+#define SGN_TAP_L  3u
+#define SGN_TAP_VL 4u
+#define SGN_TAP_N  5u
+#define SGN_NUM_TAPS 6u
+
+/* Records are little-endian 64-bit words, so the fields are read with shifts
+ * rather than C bit fields, whose layout the compiler chooses. */
+#define SGN_HDR_TYPE(w)  ((uint32_t)((w) & 0xFFu))
+#define SGN_HDR_UNITS(w) ((uint32_t)(((w) >> 8) & 0xFFu))
+#define SGN_HDR_CH(w)    ((uint32_t)(((w) >> 16) & 0xFFu))
+#define SGN_HDR_TAG(w)   ((uint32_t)(((w) >> 24) & 0xFFu))
+#define SGN_HDR_SEQ(w)   ((uint32_t)(((w) >> 32) & 0xFFFFu))
+#define SGN_HDR_INFO(w)  ((uint32_t)(((w) >> 48) & 0xFFFFu))
+
+#define SGN_CORR_EPOCH_LOW(w) ((uint32_t)(((w) >> 48) & 0xFFu))
+#define SGN_CORR_FLAGS(w)     ((uint32_t)(((w) >> 56) & 0xFFu))
+#define SGN_EVENT_CODE(w)     ((uint32_t)(((w) >> 48) & 0xFFu))
+
+#define SGN_WORD_INDEX(w)    ((uint64_t)(w) & 0xFFFFFFFFFFFFull)
+#define SGN_WORD_FLAG_CNT(w) ((uint32_t)(((w) >> 48) & 0xFFFFu))
+#define SGN_ACC_I(w)         ((int32_t)(uint32_t)((w) & 0xFFFFFFFFu))
+#define SGN_ACC_Q(w)         ((int32_t)(uint32_t)((w) >> 32))
+
+struct sgn_rec_corr {
+  uint64_t hdr;
+  uint64_t index_flag_cnt; /* sample index 47:0, flagged count 63:48 */
+  uint64_t acc[SGN_NUM_TAPS]; /* I in 31:0, Q in 63:32 */
+};
+
+struct sgn_rec_event {
+  uint64_t hdr;
+  uint64_t index;
+  uint64_t arg;
+  uint64_t zero;
+};
+
+_Static_assert(sizeof(struct sgn_rec_corr) == SGN_CORR_REC_UNITS * SGN_REC_UNIT_BYTES,
+               "correlator record size");
+_Static_assert(sizeof(struct sgn_rec_event) == SGN_EVENT_REC_UNITS * SGN_REC_UNIT_BYTES,
+               "event record size");
+
+#endif
