@@ -33,7 +33,7 @@ logic.
      - 4
    * - code and carrier generation
      - ``codegen``
-     - ``rtl/corr/sgn_code_gen*``, ``sgn_nco*``, ``sgn_lfsr*``
+     - ``rtl/corr/sgn_code_gen.sv``, ``sgn_corr_nco.sv``, ``sgn_corr_prep.sv``
      - 3
      - 1
    * - correlator array
@@ -83,7 +83,8 @@ one-bit constants or invert a branch condition. A line that none of them
 matches has its assigned value forced to zero.
 
 The table columns are: id, unit, file, line, old text, new text, kind, make
-target, operator and waiver. The make target may be changed to a better test
+target, operator and waiver. The make target can be given per file, because a
+unit's files are covered by different testbenches. The make target may be changed to a better test
 before the rows are committed. Later draws only add rows. A row leaves the
 table only if its mutant does not build or its line is gone.
 
@@ -129,4 +130,6 @@ column.
 Results
 -------
 
-No unit's share has been drawn yet, so no mutant has been run.
+The shares of the sample interface, code and carrier generation, correlator
+array and host units (15 rows, seed 20261220) were drawn and committed before
+any of them was run. The other 15 are drawn with their units.

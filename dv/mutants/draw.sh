@@ -3,8 +3,10 @@
 #
 # Draws COUNT lines of one unit's RTL with shuf and appends one mutant row per
 # line to dv/mutants/mutants.tsv. CONTROL of them (COUNT/2 by default) are
-# control lines. TEST is the make target that must catch them. A unit is drawn
-# once, and lines that already have a row are never drawn again.
+# control lines. TEST is the make target that must catch them, or a list such
+# as "sgn_cdc_fifo=test-cdc_fifo,*=test-top_gaps" that names the target per
+# file (by module name, with * for the rest). A unit is drawn once, and lines
+# that already have a row are never drawn again.
 #
 # Candidate lines exclude blank lines, comments, compiler directives,
 # declarations, process headers and everything from the first assertion of a
@@ -31,7 +33,7 @@ control=${5:-$((count / 2))}
 
 # UNIT FILES
 shopt -s nullglob
-codegen_files=(rtl/corr/sgn_code_gen*.sv rtl/corr/sgn_nco*.sv rtl/corr/sgn_lfsr*.sv)
+codegen_files=(rtl/corr/sgn_code_gen.sv rtl/corr/sgn_corr_nco.sv rtl/corr/sgn_corr_prep.sv)
 case "$unit" in
   sample) files=(rtl/fe/*.sv) ;;
   acquisition) files=(rtl/acq/*.sv) ;;
@@ -107,6 +109,11 @@ while IFS=$'\t' read -r name pattern replacement _; do
   cut -f4 "$work/fresh" | grep -nE -- "$pattern" | cut -d: -f1 \
     | sed "s/\$/\t$name/" >> "$work/applicable" || true
 done < "$OPERATORS"
+# A line that already assigns zero cannot be stuck at zero
+cut -f4 "$work/fresh" | grep -nE -- "(<=|=)[[:space:]]*('0|'b0|[0-9]+'[bdh]0+|0)[[:space:]]*;" | cut -d: -f1 \
+  | sed 's/$/\tstuck_zero/' > "$work/no_op" || true
+grep -vxF -f "$work/no_op" "$work/applicable" > "$work/applicable.kept" || true
+mv "$work/applicable.kept" "$work/applicable"
 cut -f1 "$work/applicable" | sort -n -u > "$work/usable"
 fallback=$(grep -v '^#' "$OPERATORS" | grep . | tail -n 1 | cut -f1)
 
@@ -136,12 +143,19 @@ while read -r index; do
     ' "$work/applicable" | shuf -n 1 --random-source=<(random_source "$file:$line"))
   IFS=$'\t' read -r _ pattern replacement _ < <(awk -F'\t' -v name="$operator" '$1 == name' "$OPERATORS")
   new_text=$(printf '%s\n' "$text" | sed -E "s"$'\001'"$pattern"$'\001'"$replacement"$'\001')
-  if [ "$new_text" = "$text" ]; then
+  if [ "$(tr -d ' \t' <<< "$new_text")" = "$(tr -d ' \t' <<< "$text")" ]; then
     echo "draw: operator $operator left $file:$line unchanged" >&2
     exit 1
   fi
+  target=$test_target
+  if [[ "$test_target" == *=* ]]; then
+    module=$(basename "$file" .sv)
+    target=$(tr ',' '\n' <<< "$test_target" | awk -F= -v module="$module" \
+      '$1 == module { print $2; found = 1; exit } $1 == "*" { fallback = $2 } END { if (!found) print fallback }')
+    [ -n "$target" ] || { echo "draw: no test named for $file" >&2; exit 1; }
+  fi
   printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$unit" "$file" "$line" "$text" "$new_text" \
-    "$kind" "$test_target" "$operator" >> "$TABLE"
+    "$kind" "$target" "$operator" >> "$TABLE"
   echo "M$(printf %02d "$next_id") $file:$line ($kind, $operator)"
   next_id=$((next_id + 1))
 done < "$work/drawn"
