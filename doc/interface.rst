@@ -415,6 +415,11 @@ Measurement snapshot
 At the measurement epoch sample every engine captures, for each of its
 channels, the prompt code phase (epoch, chip, fraction), the carrier
 accumulator, both rates, the flagged-sample count and the tag, as ``snap_t``.
+Every value is the one at that sample before its own period is added, so the
+flagged count leaves out the sample itself and reads 0 when the sample is a
+dump sample. ``running`` is set only for a channel that has started (an armed
+channel still waiting reads 0), and ``code_rate`` leaves out the one-epoch
+offset.
 The measurement latch and its records are not built yet.
 
 Channel commands

@@ -271,8 +271,10 @@ module sgn_corr_accum
       o_fl_tl    <= tl_nxt;
       o_flag_cnt <= cnt_nxt;
     end
+    // The snapshot holds the count before the measurement sample, like the
+    // phases, so a dump at that sample reads the new epoch's empty count.
     if (bundle3_r.snap) begin
-      o_snap_flag_cnt <= cnt_nxt;
+      o_snap_flag_cnt <= (bundle3_r.run && bundle3_r.dump) ? '0 : cnt_pre;
     end
   end
 

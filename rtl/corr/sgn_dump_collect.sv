@@ -366,7 +366,7 @@ module sgn_dump_collect
   else $error("sgn_dump_collect two lost events granted in one cycle");
 
   a_lost_count_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_count_r >= $past(lost_count_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> lost_count_r >= $past(lost_count_r))
   else $error("sgn_dump_collect lost count went down");
 `endif
 

@@ -620,7 +620,7 @@ module sgn_rec_writer
   a_commit_has_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (b_hs && !error_r) |-> !cm_fifo_empty);
   a_wr_ptr_on_okay :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && $changed(
       wr_r
   ) |-> $past(
       restart_now

@@ -1,0 +1,5 @@
+rtl/pkg/sgn_pkg.sv
+rtl/corr/sgn_corr_pkg.sv
+-y rtl/common
+-y rtl/corr
+dv/engine/tb_engine.sv
