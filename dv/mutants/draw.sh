@@ -51,7 +51,9 @@ case "$unit" in
 esac
 [ ${#files[@]} -gt 0 ] || { echo "draw: unit $unit has no RTL files yet" >&2; exit 1; }
 [ -f "$TABLE" ] || { echo "draw: $TABLE is missing" >&2; exit 1; }
-if awk -F'\t' -v unit="$unit" '$2 == unit { found = 1 } END { exit !found }' "$TABLE"; then
+# REPLACE=1 draws a row that replaces one which left the table (a mutant that
+# did not build), so a unit keeps its share.
+if [ "${REPLACE:-0}" != 1 ] && awk -F'\t' -v unit="$unit" '$2 == unit { found = 1 } END { exit !found }' "$TABLE"; then
   echo "draw: unit $unit already has rows in $TABLE" >&2
   exit 1
 fi
@@ -134,7 +136,7 @@ pick() {  # pick KIND NUMBER
 } > "$work/drawn"
 
 # ROWS
-next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n++ } END { print n + 1 }' "$TABLE")
+next_id=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > top) top = n } END { print top + 1 }' "$TABLE")
 while read -r index; do
   IFS=$'\t' read -r file line kind text < <(sed -n "${index}p" "$work/fresh")
   operator=$(awk -F'\t' -v index_="$index" -v fallback="$fallback" '
