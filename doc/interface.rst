@@ -208,7 +208,10 @@ of the measurement epoch sample when it lies inside the block.
 
 Each new gap raises an ``EV_GAP`` event record with the index of the marker
 sample and the full count. A time-lost gap raises an ``EV_TIME_LOST`` event
-record instead, with its cause. ``STATUS.TIME_LOST`` is sticky.
+record instead, with its cause. A merge raises the event again with the new
+marker sample index and the full merged count (the gap start, index minus
+count, is unchanged), and a time-lost merge reports the cause of the gap just
+merged. ``STATUS.TIME_LOST`` is sticky.
 
 Under time-lost the index still advances by the recorded count (255 for a
 saturated drop count, 0 for a restart or a stall, the full merged count when
@@ -886,7 +889,7 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
    * - 0x0904
      - ``DMA_STATUS``
      - RO
-     - 0
+     - 0x2
      - 0 ``ERROR``, 1 ``IDLE`` (nothing outstanding), 3:2 last error response
    * - 0x0908
      - ``RING_BASE_LO``

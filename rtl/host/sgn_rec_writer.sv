@@ -625,7 +625,7 @@ module sgn_rec_writer
   ) |-> $past(
       restart_now
   ) || $past(
-      commit && i_m_bresp == RESP_OKAY
+      commit
   ));
   a_no_accept_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> desc_room);

@@ -1,0 +1,5 @@
+--timescale 1ns/1ps
+rtl/pkg/sgn_pkg.sv
+-y rtl/common
+-y rtl/fe
+dv/block_seq/tb_block_seq.sv

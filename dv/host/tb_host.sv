@@ -1,0 +1,1615 @@
+// Self-checking testbench of the register block and the record writer.
+module tb_host;
+  import sgn_pkg::*;
+  import sgn_tb_pkg::*;
+
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam int MAX_PRINTED = 60;
+  localparam int READ_LATENCY = 3;
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+  localparam int SRC_DUMP = 0;
+  localparam int SRC_SEQ = 1;
+  localparam int SRC_COL = 2;
+  localparam int NUM_SRC = 3;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  initial begin
+    #1000;
+    forever begin
+      #1357 clk = 1'b1;
+      #1358 clk = 1'b0;
+    end
+  end
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+  always @(posedge clk) cycle++;
+
+  // AXI4-LITE
+  logic [15:0] s_awaddr;
+  logic [2:0] s_awprot;
+  logic s_awvalid;
+  logic s_awready;
+  logic [31:0] s_wdata;
+  logic [3:0] s_wstrb;
+  logic s_wvalid;
+  logic s_wready;
+  logic [1:0] s_bresp;
+  logic s_bvalid;
+  logic s_bready;
+  logic [15:0] s_araddr;
+  logic [2:0] s_arprot;
+  logic s_arvalid;
+  logic s_arready;
+  logic [31:0] s_rdata;
+  logic [1:0] s_rresp;
+  logic s_rvalid;
+  logic s_rready;
+
+  // AXI4 MASTER
+  logic [AXI_IDW-1:0] m_awid;
+  logic [AXI_AW-1:0] m_awaddr;
+  logic [7:0] m_awlen;
+  logic [2:0] m_awsize;
+  logic [1:0] m_awburst;
+  logic [3:0] m_awcache;
+  logic [2:0] m_awprot;
+  logic m_awvalid;
+  logic m_awready;
+  logic [AXI_DW-1:0] m_wdata;
+  logic [AXI_DW/8-1:0] m_wstrb;
+  logic m_wlast;
+  logic m_wvalid;
+  logic m_wready;
+  logic [AXI_IDW-1:0] m_bid;
+  logic [1:0] m_bresp;
+  logic m_bvalid;
+  logic m_bready;
+
+  // UNIT-SIDE STUBS
+  logic host_valid;
+  host_cmd_t host_cmd;
+  logic host_ready = 1'b1;
+  chan_gen_t [NUM_CHANNELS-1:0] ch_state = '0;
+  logic code_we;
+  logic [CODE_AW-1:0] code_addr;
+  logic [CODE_DW-1:0] code_wdata;
+  logic code_wready = 1'b1;
+  fe_cfg_t fe_cfg;
+  dma_cfg_t dma_cfg;
+  dma_status_t dma_status;
+  logic [IDX_W-1:0] sample_idx = '0;
+  logic [31:0] gap_count_in = '0;
+  logic [31:0] gap_samples_in = '0;
+  logic [31:0] dump_lost_in = '0;
+  agc_stats_t agc = '0;
+  logic [31:0] agc_seq = '0;
+  logic [IRQ_W-1:0] irq_stub = '0;  // GAP, TIME_LOST, DUMP_LOST, STALL and AGC sources
+  logic [IRQ_W-1:0] irq_next = '0;  // pulses for the next cycle
+  logic [IRQ_W-1:0] irq_set;
+  logic irq;
+  logic rec_pulse;
+  logic err_pulse;
+  logic drop_pulse;
+  logic dq_valid = 1'b0;
+  dump_t dq_dump = '0;
+  logic dq_pop;
+  logic seq_ev_valid = 1'b0;
+  event_t seq_ev = '0;
+  logic col_ev_valid = 1'b0;
+  event_t col_ev = '0;
+  logic col_ev_ready;
+
+  always_comb begin
+    irq_set = irq_stub;
+    irq_set[IRQ_REC] = rec_pulse;
+    irq_set[IRQ_DMA_ERR] = err_pulse;
+    irq_set[IRQ_REC_DROP] = drop_pulse;
+  end
+
+  sgn_regs u_regs (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_s_awaddr   (s_awaddr),
+      .i_s_awprot   (s_awprot),
+      .i_s_awvalid  (s_awvalid),
+      .o_s_awready  (s_awready),
+      .i_s_wdata    (s_wdata),
+      .i_s_wstrb    (s_wstrb),
+      .i_s_wvalid   (s_wvalid),
+      .o_s_wready   (s_wready),
+      .o_s_bresp    (s_bresp),
+      .o_s_bvalid   (s_bvalid),
+      .i_s_bready   (s_bready),
+      .i_s_araddr   (s_araddr),
+      .i_s_arprot   (s_arprot),
+      .i_s_arvalid  (s_arvalid),
+      .o_s_arready  (s_arready),
+      .o_s_rdata    (s_rdata),
+      .o_s_rresp    (s_rresp),
+      .o_s_rvalid   (s_rvalid),
+      .i_s_rready   (s_rready),
+      .o_host_valid (host_valid),
+      .o_host_cmd   (host_cmd),
+      .i_host_ready (host_ready),
+      .i_ch_state   (ch_state),
+      .o_code_we    (code_we),
+      .o_code_addr  (code_addr),
+      .o_code_wdata (code_wdata),
+      .i_code_wready(code_wready),
+      .o_fe_cfg     (fe_cfg),
+      .o_dma_cfg    (dma_cfg),
+      .i_sample_idx (sample_idx),
+      .i_gap_count  (gap_count_in),
+      .i_gap_samples(gap_samples_in),
+      .i_dump_lost  (dump_lost_in),
+      .i_agc        (agc),
+      .i_agc_seq    (agc_seq),
+      .i_dma_status (dma_status),
+      .i_irq_set    (irq_set),
+      .o_irq        (irq)
+  );
+
+  sgn_rec_writer u_rec_writer (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_dq_valid    (dq_valid),
+      .i_dq_dump     (dq_dump),
+      .o_dq_pop      (dq_pop),
+      .i_seq_ev_valid(seq_ev_valid),
+      .i_seq_ev      (seq_ev),
+      .i_col_ev_valid(col_ev_valid),
+      .i_col_ev      (col_ev),
+      .o_col_ev_ready(col_ev_ready),
+      .i_cfg         (dma_cfg),
+      .o_status      (dma_status),
+      .o_rec_pulse   (rec_pulse),
+      .o_err_pulse   (err_pulse),
+      .o_drop_pulse  (drop_pulse),
+      .o_m_awid      (m_awid),
+      .o_m_awaddr    (m_awaddr),
+      .o_m_awlen     (m_awlen),
+      .o_m_awsize    (m_awsize),
+      .o_m_awburst   (m_awburst),
+      .o_m_awcache   (m_awcache),
+      .o_m_awprot    (m_awprot),
+      .o_m_awvalid   (m_awvalid),
+      .i_m_awready   (m_awready),
+      .o_m_wdata     (m_wdata),
+      .o_m_wstrb     (m_wstrb),
+      .o_m_wlast     (m_wlast),
+      .o_m_wvalid    (m_wvalid),
+      .i_m_wready    (m_wready),
+      .i_m_bid       (m_bid),
+      .i_m_bresp     (m_bresp),
+      .i_m_bvalid    (m_bvalid),
+      .o_m_bready    (m_bready)
+  );
+
+  sgn_tb_axil_master u_host (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .o_awaddr (s_awaddr),
+      .o_awprot (s_awprot),
+      .o_awvalid(s_awvalid),
+      .i_awready(s_awready),
+      .o_wdata  (s_wdata),
+      .o_wstrb  (s_wstrb),
+      .o_wvalid (s_wvalid),
+      .i_wready (s_wready),
+      .i_bresp  (s_bresp),
+      .i_bvalid (s_bvalid),
+      .o_bready (s_bready),
+      .o_araddr (s_araddr),
+      .o_arprot (s_arprot),
+      .o_arvalid(s_arvalid),
+      .i_arready(s_arready),
+      .i_rdata  (s_rdata),
+      .i_rresp  (s_rresp),
+      .i_rvalid (s_rvalid),
+      .o_rready (s_rready)
+  );
+
+  sgn_tb_axi_mem u_mem (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awid   (m_awid),
+      .i_awaddr (m_awaddr),
+      .i_awlen  (m_awlen),
+      .i_awsize (m_awsize),
+      .i_awburst(m_awburst),
+      .i_awcache(m_awcache),
+      .i_awprot (m_awprot),
+      .i_awvalid(m_awvalid),
+      .o_awready(m_awready),
+      .i_wdata  (m_wdata),
+      .i_wstrb  (m_wstrb),
+      .i_wlast  (m_wlast),
+      .i_wvalid (m_wvalid),
+      .o_wready (m_wready),
+      .o_bid    (m_bid),
+      .o_bresp  (m_bresp),
+      .o_bvalid (m_bvalid),
+      .i_bready (m_bready)
+  );
+
+  // CHECK COUNTS
+  int unsigned checks_passed = 0;
+  int unsigned checks_failed = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      checks_passed++;
+    end else begin
+      checks_failed++;
+      if (checks_failed <= MAX_PRINTED) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // HOST ACCESSES
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input int want = RESP_OKAY);
+    int status;
+    u_host.write(addr, data, status, strb);
+    check(status == want, $sformatf("write %h: response %0d, expected %0d", addr, status, want));
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data,
+                          input int want = RESP_OKAY);
+    int status;
+    u_host.read(addr, data, status);
+    check(status == want, $sformatf("read %h: response %0d, expected %0d", addr, status, want));
+  endtask
+
+  task automatic reg_expect(input logic [15:0] addr, input logic [31:0] want,
+                            input string what = "");
+    logic [31:0] data;
+    reg_read(addr, data);
+    check(data === want, $sformatf("read %h%s: %h, expected %h", addr, what, data, want));
+  endtask
+
+  // AXI4-LITE TIMING MONITOR
+  // The read data follows the address handshake by exactly READ_LATENCY
+  // cycles, and a write takes effect in the cycle after both halves are held.
+  longint ar_cycle = -1;
+  bit r_waiting = 0;
+  bit aw_held = 0;
+  bit w_held = 0;
+  longint write_held_cycle = -1;  // cycle at which both halves were last held
+  int irq_set_on_write = -1;  // interrupt bit to set in the cycle a write takes effect
+  longint b_cycle = -1;  // last write response handshake
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_waiting = 0;
+      aw_held   = 0;
+      w_held    = 0;
+    end else begin
+      if (r_waiting && s_rvalid) begin
+        check(cycle == ar_cycle + READ_LATENCY, $sformatf(
+              "read data %0d cycles after the address, expected %0d", cycle - ar_cycle, READ_LATENCY
+              ));
+        r_waiting = 0;
+      end
+      if (s_arvalid && s_arready) begin
+        ar_cycle  = cycle;
+        r_waiting = 1;
+      end
+      if (s_awvalid && s_awready) aw_held = 1;
+      if (s_wvalid && s_wready) w_held = 1;
+      if (aw_held && w_held) begin
+        aw_held = 0;
+        w_held = 0;
+        write_held_cycle = cycle;
+        if (irq_set_on_write >= 0) begin
+          irq_next[irq_set_on_write] = 1'b1;
+          irq_set_on_write = -1;
+        end
+      end
+      if (s_bvalid && s_bready) b_cycle = cycle;
+
+      // Writes wait while a command or a code RAM word is pending.
+      if ((host_valid && !host_ready) || (code_we && !code_wready))
+        check(!s_awready && !s_wready, "write channel ready while a command or word is pending");
+    end
+    irq_stub <= rst_n ? irq_next : '0;
+    irq_next = '0;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL cycle %0d: cycle watchdog", cycle);
+      checks_failed++;
+      finish_run();
+    end
+  end
+
+  task automatic pulse_irq(int bit_index);
+    @(posedge clk);
+    irq_next[bit_index] = 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // RECORD SOURCES AND EXPECTED RECORDS
+  typedef struct {
+    logic [63:0] words[8];
+    int unit_count;
+    int order;  // records presented before it, for serial checks
+    bit serial;
+  } rec_t;
+
+  rec_t expected[NUM_SRC][$];
+  int match_from[NUM_SRC];
+  int presented = 0;  // records presented since reset, dropped ones included
+  int written = 0;  // records found in the ring
+  int serial_mode = 0;
+  logic [NUM_CHANNELS-1:0] corr_en_mirror = '0;
+  bit event_en_mirror = 0;
+  dump_t dump_queue[$];
+  int dumps_popped = 0;
+  int events_sent[NUM_SRC];
+  longint last_pop = -10;
+
+  function automatic logic [63:0] header(logic [7:0] rtype, logic [7:0] unit_count, logic [7:0] ch,
+                                         logic [7:0] tag, logic [15:0] info);
+    return {info, 16'h0000, tag, ch, unit_count, rtype};
+  endfunction
+
+  function automatic rec_t dump_record(dump_t dump);
+    rec_t rec;
+    rec.unit_count = CORR_REC_UNITS;
+    rec.words[0] = header(8'(REC_CORR), 8'(CORR_REC_UNITS), 8'(dump.ch), dump.tag,
+                          {1'b0, dump.flags, dump.epoch[7:0]});
+    rec.words[1] = {dump.flag_cnt, dump.idx};
+    for (int tap = 0; tap < NUM_TAPS; tap++)
+    rec.words[2+tap] = {
+      {(32 - ACC_W) {dump.acc[tap].q[ACC_W-1]}},
+      dump.acc[tap].q,
+      {(32 - ACC_W) {dump.acc[tap].i[ACC_W-1]}},
+      dump.acc[tap].i
+    };
+    return rec;
+  endfunction
+
+  function automatic rec_t event_record(event_t ev);
+    rec_t rec;
+    rec.unit_count = EVENT_REC_UNITS;
+    rec.words[0] = header(
+        8'(REC_EVENT),
+        8'(EVENT_REC_UNITS),
+        ev.ch_valid ? 8'(ev.ch) : REC_NO_CHANNEL,
+        ev.tag,
+        {
+          8'h00, ev.code
+        }
+    );
+    rec.words[1] = {16'h0000, ev.idx};
+    rec.words[2] = {32'h0000_0000, ev.arg};
+    rec.words[3] = 64'h0;
+    for (int i = 4; i < 8; i++) rec.words[i] = 64'h0;
+    return rec;
+  endfunction
+
+  function automatic void present(int src, rec_t rec);
+    rec.order  = presented;
+    rec.serial = serial_mode != 0;
+    expected[src].push_back(rec);
+    presented++;
+  endfunction
+
+  function automatic dump_t random_dump(bit enabled_only);
+    dump_t dump;
+    int ch;
+    dump = '0;
+    do ch = $urandom_range(NUM_CHANNELS - 1, 0); while (enabled_only && !corr_en_mirror[ch]);
+    dump.ch = CH_W'(ch);
+    dump.tag = 8'($urandom);
+    dump.epoch = 16'($urandom);
+    dump.idx = {16'($urandom), 32'($urandom)};
+    dump.flag_cnt = 16'($urandom);
+    dump.flags = 7'($urandom);
+    for (int tap = 0; tap < NUM_TAPS; tap++) begin
+      dump.acc[tap].i = ACC_W'($urandom);
+      dump.acc[tap].q = ACC_W'($urandom);
+    end
+    return dump;
+  endfunction
+
+  function automatic event_t random_event(bit collector);
+    event_t ev;
+    ev = '0;
+    ev.idx = {16'($urandom), 32'($urandom)};
+    if (collector) begin
+      ev.code = EV_DUMP_LOST;
+      ev.ch = CH_W'($urandom_range(NUM_CHANNELS - 1, 0));
+      ev.ch_valid = 1;
+      ev.tag = 8'($urandom);
+      ev.arg = 32'($urandom);
+    end else begin
+      case ($urandom_range(
+          2, 0
+      ))
+        0: ev.code = EV_GAP;
+        1: ev.code = EV_TIME_LOST;
+        default: ev.code = EV_STALL;
+      endcase
+      ev.arg = (ev.code == EV_STALL) ? 32'd0 : 32'($urandom_range(300, 0));
+    end
+    return ev;
+  endfunction
+
+  // Dump queue head and collector events, taken on the writer's handshakes.
+  // Sequencer events are one-cycle pulses, one per cycle from a request queue.
+  event_t col_queue[$];
+  event_t seq_requests[$];
+  dump_t taken_dump;
+  event_t taken_event;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dump_queue.delete();
+      col_queue.delete();
+      seq_requests.delete();
+      dq_valid <= 1'b0;
+      col_ev_valid <= 1'b0;
+      seq_ev_valid <= 1'b0;
+    end else begin
+      if (dq_pop) begin
+        check(dq_valid, "o_dq_pop without a valid dump");
+        check(cycle - last_pop >= 2, "two dumps taken in consecutive cycles");
+        last_pop = cycle;
+        if (dq_valid && dump_queue.size() > 0) begin
+          taken_dump = dump_queue.pop_front();
+          if (corr_en_mirror[taken_dump.ch]) present(SRC_DUMP, dump_record(taken_dump));
+          dumps_popped++;
+        end
+      end
+      if (col_ev_valid && col_ev_ready) begin
+        taken_event = col_queue.pop_front();
+        if (event_en_mirror) present(SRC_COL, event_record(taken_event));
+        events_sent[SRC_COL]++;
+      end
+      if (seq_ev_valid) begin
+        if (event_en_mirror) present(SRC_SEQ, event_record(seq_ev));
+        events_sent[SRC_SEQ]++;
+      end
+      seq_ev_valid <= seq_requests.size() > 0;
+      if (seq_requests.size() > 0) seq_ev <= seq_requests.pop_front();
+      dq_valid <= dump_queue.size() > 0;
+      if (dump_queue.size() > 0) dq_dump <= dump_queue[0];
+      col_ev_valid <= col_queue.size() > 0;
+      if (col_queue.size() > 0) col_ev <= col_queue[0];
+    end
+  end
+
+  task automatic send_seq_event(event_t ev);
+    seq_requests.push_back(ev);
+  endtask
+
+  // RING READER
+  logic [AXI_AW-1:0] ring_base = '0;
+  int ring_log2 = 12;
+  int unsigned host_rd = 0;
+  int unsigned cov_wraps = 0;
+  int unsigned last_seq = -1;
+  bit seq_started = 0;
+
+  function automatic int unsigned ring_size();
+    return 32'd1 << ring_log2;
+  endfunction
+
+  function automatic logic [63:0] ring_word(int unsigned offset, output bit present_in_memory);
+    logic [AXI_AW-1:0] addr;
+    addr = ring_base + AXI_AW'(offset % ring_size());
+    return u_mem.peek(addr, present_in_memory);
+  endfunction
+
+  // Find the record among those presented by its source, skipping dropped ones.
+  function automatic void match_record(logic [63:0] words[8], int unit_count);
+    int src;
+    int found = -1;
+    logic [15:0] seq = words[0][47:32];
+    logic [63:0] head = words[0] & ~64'h0000_FFFF_0000_0000;
+    if (words[0][7:0] == 8'(REC_CORR)) src = SRC_DUMP;
+    else if (words[0][7:0] == 8'(REC_EVENT) && words[0][55:48] == 8'(EV_DUMP_LOST)) src = SRC_COL;
+    else if (words[0][7:0] == 8'(REC_EVENT)) src = SRC_SEQ;
+    else begin
+      check(0, $sformatf("record type %h at ring offset %0h", words[0][7:0], host_rd));
+      return;
+    end
+    for (int i = match_from[src]; i < expected[src].size(); i++) begin
+      bit same = (expected[src][i].words[0] & ~64'h0000_FFFF_0000_0000) == head &&
+          expected[src][i].unit_count == unit_count;
+      for (int w = 1; w < 4 * unit_count; w++) if (expected[src][i].words[w] !== words[w]) same = 0;
+      if (same) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) begin
+      string text = "";
+      for (int w = 0; w < 4 * unit_count; w++) text = {text, $sformatf(" %h", words[w])};
+      if (match_from[src] < expected[src].size()) begin
+        text = {text, " next expected:"};
+        for (int w = 0; w < 4 * unit_count; w++)
+        text = {text, $sformatf(" %h", expected[src][match_from[src]].words[w])};
+      end
+      check(0, $sformatf("record at ring offset %0h matches nothing presented:%s", host_rd, text));
+      return;
+    end
+    check(1, "record matched");
+    if (seq_started)
+      check(seq - 16'(last_seq) != 0 && seq - 16'(last_seq) < 16'h8000, $sformatf(
+            "sequence number %0d after %0d", seq, 16'(last_seq)));
+    if (expected[src][found].serial)
+      check(seq == 16'(expected[src][found].order), $sformatf(
+            "sequence number %0d, expected %0d", seq, 16'(expected[src][found].order)));
+    seq_started = 1;
+    last_seq = seq;
+    match_from[src] = found + 1;
+    written++;
+  endfunction
+
+  // Read WR_PTR and check every record up to it, then free the space.
+  task automatic drain_ring();
+    logic [31:0] wr_ptr;
+    reg_read(REG_WR_PTR, wr_ptr);
+    check(wr_ptr[4:0] == 0 && wr_ptr < ring_size(), $sformatf("WR_PTR %h", wr_ptr));
+    while (host_rd != wr_ptr) begin
+      logic [63:0] words[8];
+      bit ok;
+      bit all_ok = 1;
+      int unit_count;
+      words[0]   = ring_word(host_rd, ok);
+      unit_count = int'(words[0][15:8]);
+      if (!ok || (unit_count != 1 && unit_count != 2)) begin
+        check(0, $sformatf("no record header at ring offset %0h below WR_PTR %0h", host_rd, wr_ptr
+              ));
+        host_rd = wr_ptr;
+        break;
+      end
+      for (int w = 1; w < 8; w++) words[w] = '0;
+      for (int w = 1; w < 4 * unit_count; w++) begin
+        words[w] = ring_word(host_rd + 8 * w, ok);
+        if (!ok) all_ok = 0;
+      end
+      check(all_ok, $sformatf("record at ring offset %0h below WR_PTR is not in memory", host_rd));
+      match_record(words, unit_count);
+      if (host_rd + 32 * unit_count > ring_size()) cov_wraps++;
+      for (int w = 0; w < 4 * unit_count; w++)
+      u_mem.forget(ring_base + AXI_AW'((host_rd + 8 * w) % ring_size()), 8);
+      host_rd = (host_rd + 32 * unit_count) % ring_size();
+    end
+    reg_write(REG_RD_PTR, host_rd);
+  endtask
+
+  task automatic wait_idle(bit sources_too = 1);
+    logic [31:0] status;
+    int polls = 0;
+    int idle_reads = 0;
+    do begin
+      repeat (20) @(posedge clk);
+      reg_read(REG_DMA_STATUS, status);
+      if (status[1] && (!sources_too || (dump_queue.size() == 0 && col_queue.size() == 0 &&
+                                         seq_requests.size() == 0)))
+        idle_reads++;
+      else idle_reads = 0;
+      polls++;
+    end while (idle_reads < 2 && polls < 2000);
+    check(polls < 2000, "record writer never became idle");
+  endtask
+
+  // Settle, drain and check that every presented record is written or counted.
+  task automatic account(string phase);
+    logic [31:0] drops;
+    wait_idle();
+    drain_ring();
+    reg_read(REG_REC_DROP, drops);
+    check(written + int'(drops) == presented, $sformatf(
+          "%s: %0d written plus %0d dropped, %0d presented", phase, written, drops, presented));
+    $display("host: %s: %0d records presented, %0d written, %0d dropped", phase, presented,
+             written, drops);
+  endtask
+
+  task automatic setup_ring(logic [AXI_AW-1:0] base, int log2, logic [NUM_CHANNELS-1:0] corr_en,
+                            bit event_en);
+    ring_base = base;
+    ring_log2 = log2;
+    u_mem.ring_base = base;
+    u_mem.ring_bytes = longint'(1) << log2;
+    reg_write(REG_DMA_CTRL, 32'h0);
+    reg_write(REG_RING_BASE_LO, base[31:0]);
+    reg_write(REG_RING_BASE_HI, 32'(base[39:32]));
+    reg_write(REG_RING_SIZE_LOG2, 32'(log2));
+    reg_write(REG_CORR_EN_LO, corr_en[31:0]);
+    reg_write(REG_CORR_EN_HI, 32'(corr_en[59:32]));
+    reg_write(REG_RD_PTR, host_rd);
+    corr_en_mirror  = corr_en;
+    event_en_mirror = event_en;
+    reg_write(REG_DMA_CTRL, {30'h0, event_en, 1'b1});
+    reg_expect(REG_WR_PTR, host_rd, " after ENABLE");
+  endtask
+
+  function automatic void clear_expected();
+    for (int src = 0; src < NUM_SRC; src++) begin
+      expected[src].delete();
+      match_from[src] = 0;
+    end
+    presented = 0;
+    written = 0;
+    seq_started = 0;
+  endfunction
+
+  // REGISTER TABLE
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } rw_reg_t;
+
+  rw_reg_t rw_regs[$];
+
+  function automatic void add_rw(logic [15:0] addr, logic [31:0] reset, logic [31:0] mask);
+    rw_reg_t entry;
+    entry.addr  = addr;
+    entry.reset = reset;
+    entry.mask  = mask;
+    rw_regs.push_back(entry);
+  endfunction
+
+  function automatic void build_table();
+    add_rw(REG_STALL_LIMIT, 32'd64, 32'h0000_FFFF);
+    add_rw(REG_IRQ_ENABLE, 32'h0, 32'h0000_00FF);
+    add_rw(REG_DC_CTRL, 32'h110, 32'h0000_0FF3);
+    add_rw(REG_BLANK_CTRL, 32'h010, 32'h00FF_01F3);
+    add_rw(REG_AGC_CTRL, 32'd16, 32'h0000_001F);
+    add_rw(REG_CODE_CTRL, 32'h0, 32'h007F_0007);
+    add_rw(REG_CODE_LEN, 32'h0, 32'h07FF_3FFF);
+    add_rw(REG_LFSR1_POLY, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_LFSR1_CTRL, 32'h0, 32'hBFFF_000F);
+    add_rw(REG_LFSR2_POLY, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_LFSR2_CTRL, 32'h0, 32'hBFFF_000F);
+    add_rw(REG_SPACING, 32'h0, 32'h01FF_01FF);
+    for (int i = 0; i < 4; i++) add_rw(REG_SEC_CODE0 + 16'(4 * i), 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_ARM_TARGET_FRAC, 32'h0, 32'h0000_FFFF);
+    add_rw(REG_ARM_TARGET_LO, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_ARM_TARGET_HI, 32'h0, 32'h0000_FFFF);
+    add_rw(REG_ARM_PERIOD_FRAC, 32'h0, 32'h0000_FFFF);
+    add_rw(REG_ARM_PERIOD_INT, 32'h0, 32'h00FF_FFFF);
+    add_rw(REG_ARM_EPOCH, 32'h0, 32'h007F_FFFF);
+    add_rw(REG_ARM_CARR_RATE, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_ARM_CODE_RATE, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_ARM_CODE_OFS, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_UPD_CARR_RATE, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_UPD_CODE_RATE, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_UPD_EPOCH, 32'h0, 32'h0000_FFFF);
+    add_rw(REG_OFS_RATE, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_OFS_EPOCH, 32'h0, 32'h0000_FFFF);
+    add_rw(REG_CODE_ADDR, 32'h0, 32'h0000_07FF);
+    add_rw(REG_CODE_DATA_LO, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_RING_BASE_LO, 32'h0, 32'hFFFF_FFE0);
+    add_rw(REG_RING_BASE_HI, 32'h0, 32'h0000_00FF);
+    add_rw(REG_RING_SIZE_LOG2, 32'd12, 32'h0000_001F);
+    add_rw(REG_CORR_EN_LO, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_CORR_EN_HI, 32'h0, 32'h0FFF_FFFF);
+  endfunction
+
+  // Value read back after a write, with the table's clamps.
+  function automatic logic [31:0] stored(logic [15:0] addr, logic [31:0] value, logic [31:0] mask);
+    logic [31:0] result = value & mask;
+    case (addr)
+      REG_DC_CTRL: begin
+        if (result[7:4] == 0) result[7:4] = 4'd1;
+        if (result[11:8] == 0) result[11:8] = 4'd1;
+      end
+      REG_BLANK_CTRL: begin
+        if (result[8:4] == 0) result[8:4] = 5'd1;
+        else if (result[8:4] > 16) result[8:4] = 5'd16;
+      end
+      REG_AGC_CTRL: begin
+        if (result[4:0] < 4) result[4:0] = 5'd4;
+        else if (result[4:0] > 24) result[4:0] = 5'd24;
+      end
+      REG_RING_SIZE_LOG2: begin
+        if (result[4:0] < 6) result[4:0] = 5'd6;
+        else if (result[4:0] > 30) result[4:0] = 5'd30;
+      end
+      default: ;
+    endcase
+    return result;
+  endfunction
+
+  function automatic logic [31:0] merge_strobes(logic [31:0] old, logic [31:0] value,
+                                                logic [3:0] strb);
+    logic [31:0] result = old;
+    for (int b = 0; b < 4; b++) if (strb[b]) result[8*b+:8] = value[8*b+:8];
+    return result;
+  endfunction
+
+  // TESTS: RESET VALUES
+  task automatic check_reset_values(string when);
+    reg_expect(REG_ID, 32'h5347_4E31, {" ID ", when});
+    reg_expect(REG_VERSION, 32'h0001_0000, {" VERSION ", when});
+    reg_expect(REG_STATUS, 32'h0, {" STATUS ", when});
+    reg_expect(REG_IRQ_STATUS, 32'h0, {" IRQ_STATUS ", when});
+    reg_expect(REG_CMD, 32'h0, {" CMD ", when});
+    reg_expect(REG_CMD_STATUS, 32'h0, {" CMD_STATUS ", when});
+    reg_expect(REG_CODE_DATA_HI, 32'h0, {" CODE_DATA_HI ", when});
+    reg_expect(REG_DMA_CTRL, 32'h0, {" DMA_CTRL ", when});
+    reg_expect(REG_RD_PTR, 32'h0, {" RD_PTR ", when});
+    reg_expect(REG_WR_PTR, 32'h0, {" WR_PTR ", when});
+    reg_expect(REG_REC_DROP, 32'h0, {" REC_DROP ", when});
+    reg_expect(REG_DMA_STATUS, 32'h2, {" DMA_STATUS (idle) ", when});
+    foreach (rw_regs[i]) reg_expect(rw_regs[i].addr, rw_regs[i].reset, {" reset ", when});
+    check(irq == 1'b0, {"o_irq after reset ", when});
+    check(!host_valid && !code_we, {"command or code write after reset ", when});
+    check(
+        fe_cfg.stall_limit == 16'd64 && fe_cfg.agc_log2 == 5'd16 && fe_cfg.dc_k_l1 == 4'd1 &&
+              fe_cfg.dc_k_l5 == 4'd1 && fe_cfg.blank_r == 5'd1 && !fe_cfg.dc_en_l1 &&
+              !fe_cfg.blank_en_l1,
+        {"o_fe_cfg after reset ", when});
+    check(!dma_cfg.enable && dma_cfg.size_log2 == 5'd12 && dma_cfg.corr_en == '0, {
+          "o_dma_cfg after reset ", when});
+  endtask
+
+  // TESTS: READ AND WRITE ACCESS
+  task automatic test_rw_registers();
+    logic [31:0] value;
+    logic [31:0] want;
+    logic [ 3:0] strb;
+    foreach (rw_regs[i]) begin
+      if (rw_regs[i].addr == REG_CODE_ADDR) continue;
+      repeat (3) begin
+        value = $urandom;
+        want  = stored(rw_regs[i].addr, value, rw_regs[i].mask);
+        reg_write(rw_regs[i].addr, value);
+        reg_expect(rw_regs[i].addr, want, " after write");
+      end
+
+      // Byte strobes
+      strb = 4'($urandom_range(14, 1));
+      reg_read(rw_regs[i].addr, want);
+      value = $urandom;
+      reg_write(rw_regs[i].addr, value, strb);
+      want = stored(rw_regs[i].addr, merge_strobes(want, value, strb), rw_regs[i].mask);
+      reg_expect(rw_regs[i].addr, want, $sformatf(" after write with strobes %b", strb));
+    end
+    reg_write(REG_CODE_ADDR, 32'h0000_0F3C);
+    reg_expect(REG_CODE_ADDR, 32'h0000_073C, " CODE_ADDR");
+    reg_write(REG_RD_PTR, 32'h0000_0ABF);
+    reg_expect(REG_RD_PTR, 32'h0000_0AA0, " RD_PTR bits 4:0 ignored");
+    reg_write(REG_RD_PTR, 32'h0);
+  endtask
+
+  task automatic test_clamps();
+    logic [31:0] data;
+    reg_write(REG_DC_CTRL, 32'h0000_0003);
+    reg_expect(REG_DC_CTRL, 32'h0000_0113, " DC_CTRL shift 0 stored as 1");
+    check(fe_cfg.dc_en_l1 && fe_cfg.dc_en_l5 && fe_cfg.dc_k_l1 == 1 && fe_cfg.dc_k_l5 == 1,
+          "o_fe_cfg DC fields");
+    reg_write(REG_DC_CTRL, 32'h0000_0F72);
+    check(!fe_cfg.dc_en_l1 && fe_cfg.dc_en_l5 && fe_cfg.dc_k_l1 == 7 && fe_cfg.dc_k_l5 == 15,
+          "o_fe_cfg DC fields after second write");
+    reg_write(REG_BLANK_CTRL, 32'h00AB_0001);
+    reg_expect(REG_BLANK_CTRL, 32'h00AB_0011, " BLANK_CTRL R 0 stored as 1");
+    reg_write(REG_BLANK_CTRL, 32'h0012_01F2);
+    reg_expect(REG_BLANK_CTRL, 32'h0012_0102, " BLANK_CTRL R 31 stored as 16");
+    check(
+        !fe_cfg.blank_en_l1 && fe_cfg.blank_en_l5 && fe_cfg.blank_r == 16 &&
+              fe_cfg.blank_h == 8'h12,
+        "o_fe_cfg blanking fields");
+    reg_write(REG_BLANK_CTRL, 32'h0000_0111);
+    reg_expect(REG_BLANK_CTRL, 32'h0000_0101, " BLANK_CTRL R 17 stored as 16");
+    reg_write(REG_BLANK_CTRL, 32'h0000_0101);
+    reg_expect(REG_BLANK_CTRL, 32'h0000_0101, " BLANK_CTRL R 16 kept");
+    for (int w = 0; w < 32; w++) begin
+      reg_write(REG_AGC_CTRL, 32'(w));
+      reg_read(REG_AGC_CTRL, data);
+      check(data == 32'(w < 4 ? 4 : (w > 24 ? 24 : w)), $sformatf(
+            "AGC_CTRL write %0d read %0d", w, data));
+      check(fe_cfg.agc_log2 == data[4:0], "o_fe_cfg agc_log2");
+    end
+    for (int w = 0; w < 32; w++) begin
+      reg_write(REG_RING_SIZE_LOG2, 32'(w));
+      reg_read(REG_RING_SIZE_LOG2, data);
+      check(data == 32'(w < 6 ? 6 : (w > 30 ? 30 : w)), $sformatf(
+            "RING_SIZE_LOG2 write %0d read %0d", w, data));
+      check(dma_cfg.size_log2 == data[4:0], "o_dma_cfg size_log2");
+    end
+    reg_write(REG_STALL_LIMIT, 32'hABCD_1234);
+    check(fe_cfg.stall_limit == 16'h1234, "o_fe_cfg stall_limit");
+    reg_write(REG_RING_BASE_LO, 32'hDEAD_BEFF);
+    reg_write(REG_RING_BASE_HI, 32'h0000_01A5);
+    reg_write(REG_CORR_EN_LO, 32'h1234_5678);
+    reg_write(REG_CORR_EN_HI, 32'hF9AB_CDEF);
+    reg_write(REG_RD_PTR, 32'h0000_0123);
+    reg_write(REG_DMA_CTRL, 32'h0000_0002);
+    check(
+        dma_cfg.base == 40'hA5_DEAD_BEE0 && dma_cfg.corr_en == 60'h9AB_CDEF_1234_5678 &&
+              dma_cfg.event_en && !dma_cfg.enable && dma_cfg.rd_ptr[4:0] == 5'd0 &&
+              dma_cfg.rd_ptr[11:5] == 7'h09,
+        "o_dma_cfg fields");
+    reg_write(REG_DMA_CTRL, 32'h0);
+    reg_write(REG_RD_PTR, 32'h0);
+    reg_write(REG_RING_BASE_LO, 32'h0);
+    reg_write(REG_RING_BASE_HI, 32'h0);
+    reg_write(REG_CORR_EN_LO, 32'h0);
+    reg_write(REG_CORR_EN_HI, 32'h0);
+    reg_write(REG_RING_SIZE_LOG2, 32'd12);
+  endtask
+
+  // TESTS: READ-ONLY, UNMAPPED AND STATUS REGISTERS
+  task automatic test_read_only();
+    logic [31:0] data;
+    logic [31:0] before_unmapped[int];
+    logic [15:0] unmapped[] = '{
+        16'h0008,
+        16'h0028,
+        16'h00FC,
+        16'h0108,
+        16'h022C,
+        16'h024C,
+        16'h0408,
+        16'h040C,
+        16'h042C,
+        16'h0464,
+        16'h047C,
+        16'h0488,
+        16'h05F0,
+        16'h080C,
+        16'h0928,
+        16'h1000,
+        16'hFFFC
+    };
+
+    // Status inputs
+    gap_count_in <= $urandom;
+    gap_samples_in <= $urandom;
+    dump_lost_in <= $urandom;
+    agc_seq <= $urandom;
+    for (int band = 0; band < 2; band++) begin
+      agc_band_t bank;
+      for (int b = 0; b < AGC_BINS; b++) bank.bin_cnt[b] = $urandom;
+      bank.sat   = $urandom;
+      bank.blank = $urandom;
+      bank.power = $urandom;
+      if (band == 0) agc.l1 <= bank;
+      else agc.l5 <= bank;
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      ch_state[ch].tag <= 8'($urandom);
+      ch_state[ch].run <= 1'($urandom);
+    end
+    @(posedge clk);
+    reg_expect(REG_GAP_COUNT, gap_count_in, " GAP_COUNT");
+    reg_expect(REG_GAP_SAMPLES, gap_samples_in, " GAP_SAMPLES");
+    reg_expect(REG_DUMP_LOST, dump_lost_in, " DUMP_LOST");
+    reg_expect(REG_AGC_SEQ, agc_seq, " AGC_SEQ");
+    for (int b = 0; b < AGC_BINS; b++) begin
+      reg_expect(REG_AGC_L1_BASE + 16'(4 * b), agc.l1.bin_cnt[b], " AGC_L1_BIN");
+      reg_expect(REG_AGC_L5_BASE + 16'(4 * b), agc.l5.bin_cnt[b], " AGC_L5_BIN");
+    end
+    reg_expect(REG_AGC_L1_BASE + 16'h10, agc.l1.sat, " AGC_L1_SAT");
+    reg_expect(REG_AGC_L1_BASE + 16'h14, agc.l1.blank, " AGC_L1_BLANK");
+    reg_expect(REG_AGC_L1_BASE + 16'h18, agc.l1.power, " AGC_L1_POWER");
+    reg_expect(REG_AGC_L5_BASE + 16'h10, agc.l5.sat, " AGC_L5_SAT");
+    reg_expect(REG_AGC_L5_BASE + 16'h14, agc.l5.blank, " AGC_L5_BLANK");
+    reg_expect(REG_AGC_L5_BASE + 16'h18, agc.l5.power, " AGC_L5_POWER");
+    for (int k = 0; k < 12; k++) begin
+      int ch = (k < 2) ? k * 59 : $urandom_range(NUM_CHANNELS - 1, 0);
+      reg_expect(REG_CH_STATE + 16'(4 * ch), {23'h0, ch_state[ch].run, ch_state[ch].tag}, $sformatf(
+                 " CH_STATE %0d", ch));
+    end
+
+    // Writes to read-only registers have no effect
+    reg_write(REG_ID, 32'hFFFF_FFFF);
+    reg_write(REG_GAP_COUNT, ~gap_count_in);
+    reg_write(REG_WR_PTR, 32'h0000_0FE0);
+    reg_write(REG_REC_DROP, 32'h0000_0010);
+    reg_write(REG_CH_STATE + 16'h8, 32'hFFFF_FFFF);
+    reg_expect(REG_ID, 32'h5347_4E31, " ID after write");
+    reg_expect(REG_GAP_COUNT, gap_count_in, " GAP_COUNT after write");
+    reg_expect(REG_WR_PTR, 32'h0, " WR_PTR after write");
+    reg_expect(REG_REC_DROP, 32'h0, " REC_DROP after write");
+
+    // Unmapped addresses answer SLVERR, and the write goes nowhere. Address
+    // bits 1:0 are ignored.
+    foreach (rw_regs[i]) reg_read(rw_regs[i].addr, before_unmapped[i]);
+    foreach (unmapped[i]) begin
+      reg_read(unmapped[i], data, RESP_SLVERR);
+      reg_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, RESP_SLVERR);
+    end
+    reg_expect(REG_ID | 16'h3, 32'h5347_4E31, " ID with address bits 1:0 set");
+    reg_write(REG_STALL_LIMIT | 16'h2, 32'h0000_0077);
+    reg_expect(REG_STALL_LIMIT, 32'h0000_0077, " STALL_LIMIT written with address bits 1:0");
+    foreach (rw_regs[i]) begin
+      if (rw_regs[i].addr == REG_STALL_LIMIT) continue;
+      reg_expect(rw_regs[i].addr, before_unmapped[i], " after unmapped writes");
+    end
+    reg_write(REG_STALL_LIMIT, 32'd64);
+  endtask
+
+  task automatic test_sample_index();
+    logic [IDX_W-1:0] first;
+    logic [IDX_W-1:0] second;
+    first  = {16'hA5C3, 32'h1234_5678};
+    second = {16'h5A3C, 32'h8765_4321};
+    sample_idx <= first;
+    @(posedge clk);
+    reg_expect(REG_SAMPLE_INDEX_LO, first[31:0], " SAMPLE_INDEX_LO");
+    sample_idx <= second;
+    repeat (3) @(posedge clk);
+    reg_expect(REG_SAMPLE_INDEX_HI, 32'(first[47:32]), " SAMPLE_INDEX_HI captured");
+    reg_expect(REG_SAMPLE_INDEX_HI, 32'(first[47:32]), " SAMPLE_INDEX_HI captured twice");
+    reg_expect(REG_SAMPLE_INDEX_LO, second[31:0], " SAMPLE_INDEX_LO second");
+    reg_expect(REG_SAMPLE_INDEX_HI, 32'(second[47:32]), " SAMPLE_INDEX_HI second");
+  endtask
+
+  // TESTS: STATUS AND INTERRUPTS
+  task automatic test_status_irq();
+    logic [31:0] data;
+
+    // Sticky TIME_LOST and STALLED
+    pulse_irq(IRQ_TIME_LOST);
+    reg_expect(REG_STATUS, 32'h1, " STATUS.TIME_LOST after the pulse");
+    reg_expect(REG_STATUS, 32'h1, " STATUS.TIME_LOST sticky");
+    reg_write(REG_STATUS, 32'h0);
+    reg_expect(REG_STATUS, 32'h1, " STATUS after writing 0");
+    reg_write(REG_STATUS, 32'h1);
+    reg_expect(REG_STATUS, 32'h0, " STATUS after W1C");
+    pulse_irq(IRQ_STALL);
+    reg_expect(REG_STATUS, 32'h2, " STATUS.STALLED");
+    reg_write(REG_STATUS, 32'h2);
+    reg_expect(REG_STATUS, 32'h2, " STATUS.STALLED is not W1C");
+    sample_idx <= sample_idx + 1;
+    repeat (2) @(posedge clk);
+    reg_expect(REG_STATUS, 32'h0, " STATUS.STALLED after the index moves");
+
+    // Every status bit, its enable and o_irq
+    reg_write(REG_IRQ_STATUS, 32'hFF);
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    for (int b = IRQ_GAP; b < IRQ_W; b++) begin
+      pulse_irq(b);
+      reg_expect(REG_IRQ_STATUS, 32'(1 << b), $sformatf(" IRQ_STATUS bit %0d", b));
+      check(!irq, $sformatf("o_irq with bit %0d set and not enabled", b));
+      reg_write(REG_IRQ_ENABLE, 32'(~(1 << b) & 8'hFF));
+      check(!irq, $sformatf("o_irq with bit %0d masked", b));
+      reg_write(REG_IRQ_ENABLE, 32'(1 << b));
+      check(irq, $sformatf("o_irq with bit %0d enabled", b));
+      reg_write(REG_IRQ_STATUS, 32'(~(1 << b) & 8'hFF));
+      check(irq, $sformatf("o_irq after W1C of other bits than %0d", b));
+      reg_write(REG_IRQ_STATUS, 32'(1 << b));
+      check(!irq, $sformatf("o_irq after W1C of bit %0d", b));
+      reg_expect(REG_IRQ_STATUS, 32'h0, $sformatf(" IRQ_STATUS after W1C of bit %0d", b));
+      reg_write(REG_IRQ_ENABLE, 32'h0);
+    end
+
+    // A set in the cycle a clear takes effect wins; a set the cycle before loses.
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    reg_write(REG_STATUS, 32'h1);
+    for (int b = IRQ_GAP; b < IRQ_W; b++) begin
+      pulse_irq(b);
+      irq_set_on_write = b;
+      reg_write(REG_IRQ_STATUS, 32'(1 << b));
+      reg_expect(REG_IRQ_STATUS, 32'(1 << b), $sformatf(" bit %0d set in the W1C cycle", b));
+      reg_write(REG_IRQ_STATUS, 32'(1 << b));
+      reg_expect(REG_IRQ_STATUS, 32'h0, $sformatf(" bit %0d after a plain W1C", b));
+    end
+    irq_set_on_write = IRQ_TIME_LOST;
+    reg_write(REG_STATUS, 32'h1);
+    reg_read(REG_STATUS, data);
+    check(data[0], "STATUS.TIME_LOST set in the W1C cycle stays set");
+    reg_write(REG_STATUS, 32'h1);
+    reg_write(REG_IRQ_STATUS, 32'hFF);
+    reg_expect(REG_IRQ_STATUS, 32'h0, " IRQ_STATUS cleared");
+  endtask
+
+  // Same-cycle read and write of one address: the read sees the write.
+  task automatic test_same_cycle();
+    logic [31:0] data;
+    int wstatus;
+    int rstatus;
+    for (int k = 0; k < 4; k++) begin
+      logic [31:0] value = $urandom;
+      @(posedge clk);
+      fork
+        u_host.write(REG_ARM_CARR_RATE, value, wstatus, 4'hF, 1'b1);
+        u_host.read(REG_ARM_CARR_RATE, data, rstatus, 1'b1);
+      join
+      check(wstatus == RESP_OKAY && rstatus == RESP_OKAY, "same-cycle read and write responses");
+      check(data == value, $sformatf("same-cycle read %h, expected the written %h", data, value));
+    end
+  endtask
+
+  // TESTS: COMMANDS
+  function automatic host_cmd_t staged_command(logic [31:0] regs[logic [15:0]], int ch, int op);
+    host_cmd_t cmd;
+    cmd = '0;
+    cmd.op = cmd_op_e'(op);
+    cmd.ch = CH_W'(ch);
+    cmd.cfg.src = code_src_e'(regs[REG_CODE_CTRL][0]);
+    cmd.cfg.boc = regs[REG_CODE_CTRL][1];
+    cmd.cfg.band = band_e'(regs[REG_CODE_CTRL][2]);
+    cmd.cfg.sec_len_m1 = regs[REG_CODE_CTRL][22:16];
+    cmd.cfg.len_m1 = regs[REG_CODE_LEN][13:0];
+    cmd.cfg.mem_base = regs[REG_CODE_LEN][26:16];
+    cmd.cfg.lfsr1.taps = regs[REG_LFSR1_POLY][15:0];
+    cmd.cfg.lfsr1.init = regs[REG_LFSR1_POLY][31:16];
+    cmd.cfg.lfsr1.stages_m1 = regs[REG_LFSR1_CTRL][3:0];
+    cmd.cfg.lfsr1.reload_idx = regs[REG_LFSR1_CTRL][29:16];
+    cmd.cfg.lfsr1.reload_en = regs[REG_LFSR1_CTRL][31];
+    cmd.cfg.lfsr2.taps = regs[REG_LFSR2_POLY][15:0];
+    cmd.cfg.lfsr2.init = regs[REG_LFSR2_POLY][31:16];
+    cmd.cfg.lfsr2.stages_m1 = regs[REG_LFSR2_CTRL][3:0];
+    cmd.cfg.lfsr2.reload_idx = regs[REG_LFSR2_CTRL][29:16];
+    cmd.cfg.lfsr2.reload_en = regs[REG_LFSR2_CTRL][31];
+    cmd.cfg.sec_code = {
+      regs[REG_SEC_CODE0+12], regs[REG_SEC_CODE0+8], regs[REG_SEC_CODE0+4], regs[REG_SEC_CODE0]
+    };
+    cmd.cfg.half_narrow = regs[REG_SPACING][8:0];
+    cmd.cfg.half_wide = regs[REG_SPACING][24:16];
+    cmd.arm.target = {
+      regs[REG_ARM_TARGET_HI][15:0], regs[REG_ARM_TARGET_LO], regs[REG_ARM_TARGET_FRAC][15:0]
+    };
+    cmd.arm.period = {regs[REG_ARM_PERIOD_INT][23:0], regs[REG_ARM_PERIOD_FRAC][15:0]};
+    cmd.arm.epoch = regs[REG_ARM_EPOCH][15:0];
+    cmd.arm.sec_idx = regs[REG_ARM_EPOCH][22:16];
+    cmd.arm.carr_rate = regs[REG_ARM_CARR_RATE];
+    cmd.arm.code_rate = regs[REG_ARM_CODE_RATE];
+    cmd.arm.code_ofs = regs[REG_ARM_CODE_OFS];
+    cmd.upd.epoch = regs[REG_UPD_EPOCH][15:0];
+    cmd.upd.carr_rate = regs[REG_UPD_CARR_RATE];
+    cmd.upd.code_rate = regs[REG_UPD_CODE_RATE];
+    cmd.ofs.epoch = regs[REG_OFS_EPOCH][15:0];
+    cmd.ofs.ofs_rate = regs[REG_OFS_RATE];
+    return cmd;
+  endfunction
+
+  function automatic bit same_command(host_cmd_t seen, host_cmd_t want);
+    seen.upd.seq = 1'b0;
+    seen.ofs.seq = 1'b0;
+    return seen == want;
+  endfunction
+
+  int commands_seen = 0;
+  host_cmd_t last_command;
+
+  always @(posedge clk) begin
+    if (rst_n && host_valid && host_ready) begin
+      commands_seen++;
+      last_command = host_cmd;
+    end
+  end
+
+  task automatic test_commands();
+    logic [31:0] regs[logic [15:0]];
+    logic [15:0] staging[$];
+    host_cmd_t want;
+    int count_before;
+    logic [31:0] data;
+    foreach (rw_regs[i])
+      if (rw_regs[i].addr >= REG_CODE_CTRL && rw_regs[i].addr <= REG_OFS_EPOCH)
+        staging.push_back(rw_regs[i].addr);
+
+    for (int k = 0; k < 12; k++) begin
+      int ch = (k == 0) ? 59 : $urandom_range(NUM_CHANNELS - 1, 0);
+      int op = 1 + (k % 5);
+      foreach (staging[i]) begin
+        logic [31:0] value = $urandom;
+        rw_reg_t entry;
+        foreach (rw_regs[j]) if (rw_regs[j].addr == staging[i]) entry = rw_regs[j];
+        reg_write(staging[i], value);
+        regs[staging[i]] = stored(staging[i], value, entry.mask);
+      end
+      want = staged_command(regs, ch, op);
+
+      // Hold the command pending, then change the staging registers
+      host_ready <= 1'b0;
+      count_before = commands_seen;
+      fork
+        reg_write(REG_CMD, {21'h0, 3'(op), 2'b00, 6'(ch)});
+        begin
+          int waited = 0;
+          while (!host_valid && waited < 40) begin
+            @(posedge clk);
+            waited++;
+          end
+          check(host_valid, $sformatf("command %0d to channel %0d not issued", op, ch));
+          check(same_command(host_cmd, want), $sformatf(
+                "command %0d to channel %0d: fields differ from the staging registers", op, ch));
+          reg_expect(REG_CMD_STATUS, 32'h1, " CMD_STATUS busy while pending");
+          fork
+            reg_write(REG_ARM_CARR_RATE, ~regs[REG_ARM_CARR_RATE]);
+            begin
+              repeat (30) @(posedge clk);
+              check(host_valid && same_command(host_cmd, want),
+                    "pending command held unchanged during a staging write");
+              host_ready <= 1'b1;
+            end
+          join
+        end
+      join
+      regs[REG_ARM_CARR_RATE] = ~regs[REG_ARM_CARR_RATE];
+      check(commands_seen == count_before + 1, "pending command taken once");
+      check(same_command(last_command, want), "command taken with its fields");
+      reg_expect(REG_CMD_STATUS, 32'h0, " CMD_STATUS after the command was taken");
+      reg_expect(REG_ARM_CARR_RATE, regs[REG_ARM_CARR_RATE], " staging write after the command");
+    end
+
+    // Commands that issue nothing
+    host_ready <= 1'b1;
+    count_before = commands_seen;
+    reg_write(REG_CMD, {21'h0, 3'd0, 2'b00, 6'd3});
+    reg_write(REG_CMD, {21'h0, 3'd6, 2'b00, 6'd3});
+    reg_write(REG_CMD, {21'h0, 3'd7, 2'b00, 6'd3});
+    reg_write(REG_CMD, {21'h0, 3'd1, 2'b00, 6'd60});
+    reg_write(REG_CMD, {21'h0, 3'd2, 2'b00, 6'd63});
+    repeat (4) @(posedge clk);
+    check(commands_seen == count_before && !host_valid,
+          "opcode 0, 6, 7 or channel above 59 issued");
+
+    // Random ready
+    for (int k = 0; k < 20; k++) begin
+      int ch = $urandom_range(NUM_CHANNELS - 1, 0);
+      int op = $urandom_range(5, 1);
+      count_before = commands_seen;
+      want = staged_command(regs, ch, op);
+      fork
+        reg_write(REG_CMD, {21'h0, 3'(op), 2'b00, 6'(ch)});
+        repeat ($urandom_range(
+            12, 0
+        )) begin
+          @(posedge clk);
+          host_ready <= 1'($urandom_range(1, 0));
+        end
+      join
+      host_ready <= 1'b1;
+      repeat (2) @(posedge clk);
+      check(commands_seen == count_before + 1 && same_command(last_command, want), $sformatf(
+            "command %0d to channel %0d under random ready", op, ch));
+    end
+    reg_read(REG_CMD, data);
+    check(data == 32'h0, "CMD reads as zero");
+  endtask
+
+  // TESTS: CODE RAM WRITES
+  typedef struct {
+    logic [CODE_AW-1:0] addr;
+    logic [CODE_DW-1:0] data;
+    longint cycle;
+  } code_write_t;
+
+  code_write_t code_writes[$];
+
+  always @(posedge clk) begin
+    if (rst_n && code_we && code_wready) begin
+      code_write_t entry;
+      entry.addr  = code_addr;
+      entry.data  = code_wdata;
+      entry.cycle = cycle;
+      code_writes.push_back(entry);
+    end
+  end
+
+  task automatic test_code_ram();
+    logic [CODE_AW-1:0] addr = CODE_AW'(11'h7FD);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    int status;
+    code_writes.delete();
+    reg_write(REG_CODE_ADDR, 32'(addr));
+    for (int k = 0; k < 8; k++) begin
+      lo = $urandom;
+      hi = $urandom;
+      reg_write(REG_CODE_DATA_LO, lo);
+      code_wready <= 1'b0;
+      fork
+        u_host.write(REG_CODE_DATA_HI, hi, status);
+        begin
+          int waited = 0;
+          while (!code_we && waited < 60) begin
+            @(posedge clk);
+            waited++;
+          end
+          repeat ($urandom_range(12, 0)) @(posedge clk);
+          check(code_we && code_addr == addr && code_wdata == {hi, lo}, $sformatf(
+                "code word %0d: we %0b addr %h data %h, expected addr %h data %h",
+                k,
+                code_we,
+                code_addr,
+                code_wdata,
+                addr,
+                {
+                  hi, lo
+                }
+                ));
+          code_wready <= 1'b1;
+        end
+      join
+      check(status == RESP_OKAY, "CODE_DATA_HI response");
+      check(code_writes.size() == k + 1, $sformatf(
+            "%0d code RAM writes after %0d words", code_writes.size(), k + 1));
+      if (code_writes.size() == k + 1)
+        check(code_writes[k].cycle < b_cycle, $sformatf(
+              "CODE_DATA_HI response at cycle %0d, RAM write at %0d", b_cycle, code_writes[k].cycle
+              ));
+      addr++;
+      reg_expect(REG_CODE_ADDR, 32'(addr), " CODE_ADDR increments and wraps");
+      reg_expect(REG_CODE_DATA_LO, lo, " CODE_DATA_LO kept");
+    end
+    reg_expect(REG_CODE_DATA_HI, 32'h0, " CODE_DATA_HI reads as zero");
+    code_wready <= 1'b1;
+  endtask
+
+  // RECORD WRITER TESTS
+  task automatic push_dump(dump_t dump);
+    dump_queue.push_back(dump);
+  endtask
+
+  task automatic push_col_event(event_t ev);
+    col_queue.push_back(ev);
+  endtask
+
+  // One record at a time, each written before the next, so the sequence
+  // numbers are known exactly.
+  task automatic test_records_serial();
+    logic [31:0] data;
+    serial_mode = 1;
+    for (int k = 0; k < 24; k++) begin
+      case (k % 4)
+        0: push_dump(random_dump(1));
+        1: send_seq_event(random_event(0));
+        2: push_col_event(random_event(1));
+        default: push_dump(random_dump(0));
+      endcase
+      wait_idle();
+      drain_ring();
+    end
+    reg_read(REG_IRQ_STATUS, data);
+    check(data[IRQ_REC], "REC interrupt status after records were written");
+    check(!data[IRQ_REC_DROP] && !data[IRQ_DMA_ERR],
+          "no drop or error status after serial records");
+    reg_write(REG_IRQ_STATUS, 32'hFF);
+
+    // EVENT_EN clear: events are no records and take no sequence number
+    reg_write(REG_DMA_CTRL, 32'h1);
+    event_en_mirror = 0;
+    for (int k = 0; k < 4; k++) begin
+      send_seq_event(random_event(0));
+      push_col_event(random_event(1));
+      wait_idle();
+    end
+    reg_read(REG_IRQ_STATUS, data);
+    check(data[2:0] == 3'b000, $sformatf("IRQ_STATUS %h after events with EVENT_EN clear", data));
+    reg_expect(REG_WR_PTR, host_rd, " WR_PTR after events with EVENT_EN clear");
+    reg_write(REG_DMA_CTRL, 32'h3);
+    event_en_mirror = 1;
+    for (int k = 0; k < 4; k++) begin
+      push_dump(random_dump(1));
+      wait_idle();
+      drain_ring();
+    end
+    serial_mode = 0;
+    account("serial records");
+  endtask
+
+  // Random traffic from all sources with the host draining slowly enough for
+  // the ring to fill.
+  bit traffic_on = 0;
+  bit traffic_abort = 0;
+  int traffic_permille = 40;
+
+  task automatic traffic(int cycles);
+    traffic_on = 1;
+    repeat (cycles) begin
+      @(posedge clk);
+      if (traffic_abort) break;
+      if ($urandom_range(999, 0) < traffic_permille && dump_queue.size() < 64)
+        push_dump(random_dump($urandom_range(3, 0) != 0));
+      if ($urandom_range(999, 0) < traffic_permille / 4) send_seq_event(random_event(0));
+      if ($urandom_range(999, 0) < traffic_permille / 4) push_col_event(random_event(1));
+    end
+    traffic_on = 0;
+  endtask
+
+  task automatic host_drainer(int cycles, int pause);
+    longint stop_at = cycle + cycles;
+    while (cycle < stop_at) begin
+      repeat (pause) @(posedge clk);
+      drain_ring();
+    end
+  endtask
+
+  task automatic test_records_random();
+    u_mem.aw_ready_pct = 60;
+    u_mem.w_ready_pct = 70;
+    u_mem.b_delay_max = 24;
+    u_host.max_gap = 3;
+    fork
+      traffic(20000);
+      host_drainer(20000, 300);
+    join
+    account("random traffic, 512-byte ring");
+  endtask
+
+  // Error responses stop the writer with WR_PTR at the last good record.
+  longint aw_addr_by_burst[int];
+  int burst_count_at_enable = 0;
+  bit continuation = 0;
+  int record_first_burst[int];  // by burst number, the burst of the record's first unit
+  int w_burst = 0;
+  int w_beat = 0;
+  int current_first = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      continuation = 0;
+      w_burst = u_mem.bursts_accepted;
+      w_beat = 0;
+    end else if (m_wvalid && m_wready) begin
+      if (w_beat == 0) begin
+        if (continuation) begin
+          continuation = 0;
+        end else begin
+          current_first = w_burst;
+          continuation  = (m_wdata[15:8] == 8'd2);
+        end
+        record_first_burst[w_burst] = current_first;
+      end
+      w_beat = m_wlast ? 0 : w_beat + 1;
+      if (m_wlast) w_burst++;
+    end
+  end
+
+  int aw_number = 0;
+  always @(posedge clk) begin
+    if (!rst_n) aw_number = u_mem.bursts_accepted;
+    else if (m_awvalid && m_awready) begin
+      aw_addr_by_burst[aw_number] = longint'(m_awaddr);
+      aw_number++;
+    end
+  end
+
+  task automatic test_error(logic [1:0] resp, int after);
+    logic [31:0] data;
+    int failed;
+    int failed_before;
+    int unsigned want_wr;
+    int unsigned new_rd;
+    account("before the error");
+    failed_before = u_mem.bursts_failed;
+    failed = u_mem.bursts_accepted + after;
+    u_mem.error_by_burst[failed] = resp;
+    fork
+      traffic(3000);
+      host_drainer(3000, 400);
+    join
+    wait_idle();
+    check(u_mem.bursts_failed == failed_before + 1, "one error response was given");
+    reg_read(REG_DMA_STATUS, data);
+    check(data[0] && data[3:2] == resp, $sformatf("DMA_STATUS %h after response %0d", data, resp));
+    reg_read(REG_IRQ_STATUS, data);
+    check(data[IRQ_DMA_ERR], "DMA_ERR interrupt status");
+    want_wr = 32'hFFFF_FFFF;
+    if (record_first_burst.exists(failed) && aw_addr_by_burst.exists(record_first_burst[failed]))
+      want_wr = 32'(aw_addr_by_burst[record_first_burst[failed]] - longint'(ring_base));
+    reg_expect(REG_WR_PTR, want_wr, " WR_PTR at the record of the failed unit");
+    drain_ring();
+
+    // Later records are dropped and counted
+    fork
+      traffic(1500);
+    join
+    account("after the error");
+    reg_read(REG_IRQ_STATUS, data);
+    check(data[IRQ_REC_DROP], "REC_DROP interrupt status after drops");
+
+    // Recovery through ENABLE with a new read pointer
+    reg_write(REG_DMA_CTRL, 32'h2);
+    reg_read(REG_DMA_STATUS, data);
+    check(data[0], "ERROR holds while ENABLE is clear");
+    new_rd = (host_rd + 32 * $urandom_range(5, 1)) % ring_size();
+    u_mem.forget(ring_base, int'(ring_size()));
+    host_rd = new_rd;
+    reg_write(REG_RD_PTR, new_rd);
+    reg_write(REG_DMA_CTRL, 32'h3);
+    repeat (8) @(posedge clk);
+    reg_read(REG_DMA_STATUS, data);
+    check(!data[0], $sformatf("ERROR cleared by ENABLE (DMA_STATUS %h)", data));
+    reg_expect(REG_WR_PTR, new_rd, " WR_PTR copied from RD_PTR by ENABLE");
+    reg_write(REG_IRQ_STATUS, 32'hFF);
+    fork
+      traffic(2000);
+      host_drainer(2000, 250);
+    join
+    account("after recovery");
+  endtask
+
+  // EXOKAY counts as success.
+  task automatic test_exokay();
+    logic [31:0] data;
+    u_mem.error_by_burst[u_mem.bursts_accepted+1] = RESP_EXOKAY;
+    push_dump(random_dump(1));
+    push_dump(random_dump(1));
+    wait_idle();
+    reg_read(REG_DMA_STATUS, data);
+    check(!data[0], "EXOKAY stops the writer");
+    reg_read(REG_WR_PTR, data);
+    check(data == (host_rd + 4 * 32) % ring_size(), "WR_PTR passes a unit answered EXOKAY");
+
+    // The EXOKAY unit is not kept by the memory model, so the two records are
+    // skipped by the reader and counted as written here.
+    u_mem.forget(ring_base, int'(ring_size()));
+    host_rd = data;
+    reg_write(REG_RD_PTR, host_rd);
+    void'(expected[SRC_DUMP].pop_back());
+    void'(expected[SRC_DUMP].pop_back());
+    presented -= 2;
+  endtask
+
+  // ENABLE cleared under traffic: records are dropped and counted, and
+  // accepted records still commit.
+  task automatic test_enable_toggle();
+    fork
+      traffic(4000);
+      begin
+        repeat (5) begin
+          repeat ($urandom_range(600, 200)) @(posedge clk);
+          reg_write(REG_DMA_CTRL, 32'h2);
+          repeat ($urandom_range(300, 50)) @(posedge clk);
+          wait_idle(0);
+          drain_ring();
+          reg_write(REG_RD_PTR, host_rd);
+          reg_write(REG_DMA_CTRL, 32'h3);
+        end
+      end
+    join
+    account("ENABLE toggling");
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic test_reset(int length);
+    int rstatus;
+    int wstatus;
+    logic [31:0] id;
+    drain_ring();
+    u_mem.b_delay_max = 60;
+    fork
+      traffic(2000);
+    join_none
+    repeat (200) @(posedge clk);
+    for (int wait_cycles = 0; wait_cycles < 2000 && u_mem.outstanding < 2; wait_cycles++)
+      @(posedge clk);
+    check(u_mem.outstanding > 0 || m_awvalid || m_wvalid, $sformatf(
+          "bursts in flight at the reset (%0d accepted, %0d dumps taken, %0d presented, DMA_CTRL %b)",
+          u_mem.bursts_accepted,
+          dumps_popped,
+          presented,
+          {
+            dma_cfg.event_en, dma_cfg.enable
+          }
+          ));
+    rst_n <= 1'b0;
+    traffic_abort = 1;
+    repeat (length + 1) @(posedge clk);
+    traffic_abort = 0;
+
+    // Accesses queued during reset are presented in the first cycle after it.
+    fork
+      u_host.read(REG_ID, id, rstatus, 1'b1);
+      u_host.write(REG_IRQ_ENABLE, 32'h0000_00A5, wstatus, 4'hF, 1'b1);
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+    check(rstatus == RESP_OKAY && id == 32'h5347_4E31, "read in the first cycle after reset");
+    check(wstatus == RESP_OKAY, "write in the first cycle after reset");
+    reg_expect(REG_IRQ_ENABLE, 32'h0000_00A5, " written in the first cycle after reset");
+    reg_write(REG_IRQ_ENABLE, 32'h0);
+    dump_queue.delete();
+    col_queue.delete();
+    clear_expected();
+    host_rd = 0;
+    u_mem.b_delay_max = 24;
+    u_mem.forget(ring_base, int'(ring_size()));
+    sample_idx   <= '0;
+    gap_count_in <= '0;
+    check_reset_values("after a mid-traffic reset");
+  endtask
+
+  task automatic finish_run();
+    check(u_mem.protocol_errors == 0, $sformatf("%0d AXI4 protocol errors", u_mem.protocol_errors));
+    check(u_host.protocol_errors == 0, $sformatf(
+          "%0d AXI4-Lite protocol errors", u_host.protocol_errors));
+    check(u_mem.max_outstanding <= AXI_MAX_OUTSTANDING, "outstanding bursts");
+    $display(
+        "host: %0d bursts, %0d failed on purpose, at most %0d outstanding, %0d records wrapped",
+        u_mem.bursts_accepted, u_mem.bursts_failed, u_mem.max_outstanding, cov_wraps);
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+    if (checks_failed != 0) $fatal(1, "host: %0d checks failed", checks_failed);
+    $finish;
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int status;
+    logic [31:0] data;
+    build_table();
+    clear_expected();
+
+    // An access queued during reset is presented in the first cycle after it.
+    repeat (3) @(posedge clk);
+    fork
+      u_host.read(REG_STALL_LIMIT, data, status, 1'b1);
+      begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
+    join
+    check(status == RESP_OKAY && data == 32'd64, "read in the first cycle after power-up reset");
+    check_reset_values("after power-up");
+
+    u_host.max_gap = 4;
+
+    // EXOKAY case on its own, because it stops the writer's own assertions
+    if ($test$plusargs("exokay")) begin
+      setup_ring(40'h12_3456_7000, 9, {60{1'b1}}, 1);
+      test_records_serial();
+      test_exokay();
+      fork
+        traffic(2000);
+        host_drainer(2000, 250);
+      join
+      account("after EXOKAY");
+      finish_run();
+    end
+    test_rw_registers();
+    test_clamps();
+    test_read_only();
+    test_sample_index();
+    test_status_irq();
+    test_same_cycle();
+    test_commands();
+    test_code_ram();
+
+    // Record writer, 512-byte ring at a base with high address bits set
+    u_mem.aw_ready_pct = 80;
+    u_mem.w_ready_pct  = 80;
+    u_mem.b_delay_max  = 8;
+    setup_ring(40'h12_3456_7000, 9, {28'h0F0_F0F0, 32'hA5A5_5A5A}, 1);
+    test_records_serial();
+    test_records_random();
+    test_error(RESP_SLVERR, 3);
+    test_error(RESP_DECERR, 6);
+    test_enable_toggle();
+    test_reset(3);
+
+    // A 4 KB ring after the reset
+    setup_ring(40'h00_8000_0000, 12, {60{1'b1}}, 1);
+    test_records_random();
+    test_reset(1);
+    // The smallest ring holds one unit, so every correlator record is dropped.
+    setup_ring(40'h00_0000_0FC0, 6, {60{1'b1}}, 1);
+    traffic_permille = 20;
+    fork
+      traffic(3000);
+      host_drainer(3000, 100);
+    join
+    account("64-byte ring");
+    finish_run();
+  end
+
+  // TESTBENCH ASSERTIONS
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) host_valid && !host_ready |=> host_valid &&
+      $stable(
+      host_cmd
+  ))
+  else $error("host command dropped or changed while pending");
+  a_code_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) code_we && !code_wready |=> code_we &&
+      $stable(
+      {code_addr, code_wdata}
+  ))
+  else $error("code RAM write dropped or changed while pending");
+
+endmodule
