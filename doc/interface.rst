@@ -211,7 +211,11 @@ sample and the full count. A time-lost gap raises an ``EV_TIME_LOST`` event
 record instead, with its cause. A merge raises the event again with the new
 marker sample index and the full merged count (the gap start, index minus
 count, is unchanged), and a time-lost merge reports the cause of the gap just
-merged. ``STATUS.TIME_LOST`` is sticky.
+merged. Wherever several time-lost causes fall into one gap, the newest one
+names it. ``STATUS.TIME_LOST`` is sticky.
+
+A word that arrives in the same cycle as the stall pulse is counted before the
+stall, so the ``EV_STALL`` index follows it.
 
 Under time-lost the index still advances by the recorded count (255 for a
 saturated drop count, 0 for a restart or a stall, the full merged count when

@@ -187,6 +187,7 @@ module tb_block_seq;
   int unsigned cov_marker_zero = 0;
   int unsigned cov_resets = 0;
   int unsigned cov_guard_holds = 0;
+  int unsigned cov_stall_with_word = 0;
 
   // Histories for outputs with an unspecified latency, newest first
   typedef struct {
@@ -289,7 +290,8 @@ module tb_block_seq;
     if (word.gap.gap) begin
       gap_open = 1;
       gap_count_open += longint'(word.gap.cnt);
-      if (word.gap.time_lost && !gap_lost) begin
+      // The newest time-lost contribution names the cause.
+      if (word.gap.time_lost) begin
         gap_lost  = 1;
         gap_cause = word.gap.cause;
       end
@@ -743,6 +745,18 @@ module tb_block_seq;
       if (at == stall_at) begin
         in_stall <= 1'b1;
         stall_request = 0;
+        // Half of the stall pulses meet an arrival in the same cycle.
+        if ($urandom_range(1, 0) == 1) begin
+          cond_word_t extra = '0;
+          extra.smp = cond_smp_t'(payload);
+          payload++;
+          if (safe_arrival(at, extra)) begin
+            in_valid <= 1'b1;
+            in_word  <= extra;
+            last_arrival = at;
+            cov_stall_with_word++;
+          end
+        end
       end
       return;
     end
@@ -844,8 +858,9 @@ module tb_block_seq;
         meas_pending = 1;
         meas_target  = meas_idx;
       end
-      if (in_stall) model_stall(cycle);
+      // A word that arrives with the stall pulse is counted before it.
       if (in_valid) model_arrive(in_word, cycle);
+      if (in_stall) model_stall(cycle);
       push_history();
 
       // Measurement epochs: arm with a target, and once the model has marked
@@ -905,6 +920,8 @@ module tb_block_seq;
         cov_marker_zero, cov_meas, cov_exact_start, cov_late_start);
     $display("block_seq: %0d mid-traffic resets, %0d arrivals held by the guard band", cov_resets,
              cov_guard_holds);
+    $display("block_seq: %0d stall pulses with an arrival in the same cycle", cov_stall_with_word);
+    check(cov_stall_with_word > 0, "no stall pulse met an arrival");
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "block_seq: %0d checks failed", checks_failed);
     $finish;
