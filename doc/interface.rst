@@ -202,9 +202,13 @@ of the measurement epoch sample when it lies inside the block.
   This returns the backlog to its nominal level, so one transient cannot leave
   the path without margin.
 * When no FIFO entry has been read for ``STALL_LIMIT`` processing cycles, the
-  input is stalled. The sequencer raises an ``EV_STALL`` event with the index
-  of the next expected sample and the ``STALL`` interrupt status, and the next
-  sample that arrives carries a time-lost gap (cause ``TL_STALL``).
+  input is stalled. The sequencer raises an ``EV_STALL`` event and the
+  ``STALL`` interrupt status, and the next sample that arrives carries a
+  time-lost gap (cause ``TL_STALL``). The event carries the index that the
+  next sample written by the sequencer will have. The conditioner still holds
+  the last 16 arrived samples, which are written after the event, so once 16
+  samples have arrived since the last reset the event index is exactly 16
+  below the index of the time-lost marker sample.
 
 Each new gap raises an ``EV_GAP`` event record with the index of the marker
 sample and the full count. A time-lost gap raises an ``EV_TIME_LOST`` event
