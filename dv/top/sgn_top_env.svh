@@ -1,0 +1,965 @@
+// Host-side helpers of sgn_top_tb.
+
+// Module tasks are inlined into the calling process by Verilator, and class
+// methods compile as functions of their own, so the helpers live in a class
+// to keep the C++ of the test process small.
+class sgn_top_env;
+
+  // SCOREBOARD STATE
+  string test_name;
+  int phase = 0;
+  int run_us = 3000;
+  longint offset_estimate = 0;  // driven edge minus sample index, roughly
+  sgn_tb_sig_gen gen;
+  sgn_tb_sat sat_by_ch[int];
+  int tag_by_ch[int];
+  longint arm_epoch_by_ch[int];
+  longint arm_target_by_ch[int];
+  longint arm_period_by_ch[int];
+  int records_by_ch[int];
+  int event_records[int];  // by event code
+  int records_total = 0;
+  int seq_expected = -1;
+  int seq_jumps = 0;
+  bit drain_enable = 0;
+  bit drain_busy = 0;
+  int drain_period_us = 50;
+  bit drain_clears_rec = 0;  // W1C of REC status after every WR_PTR read
+  logic [39:0] ring_base = 40'h12_3400_0000;
+  int ring_log2 = 16;
+  logic [31:0] rd_ptr = 0;
+  int wr_ptr_reads = 0;
+  logic [31:0] wr_ptr_seen = 0;  // last WR_PTR value read
+  bit rec_irq_watch = 0;  // check the ring at every rising edge of o_irq
+  int rec_irq_edges = 0;
+
+  // Last correlator record seen per channel and tag
+  longint last_idx_by_key[string];
+
+  function new(string name, sgn_tb_sig_gen generator, int run_time_us);
+    test_name = name;
+    gen = generator;
+    run_us = run_time_us;
+  endfunction
+
+  function void check(bit ok, string what);
+    tb_check(ok, what);
+  endfunction
+
+  function void note(string line);
+    $fdisplay(log_fd, "%s", line);
+  endfunction
+
+  // REGISTER ACCESS
+  task reg_write(input logic [15:0] addr, input logic [31:0] data);
+    int status;
+    u_host.write(addr, data, status);
+    if (status != int'(RESP_OKAY))
+      check(0, $sformatf("write %h = %h answered %0d", addr, data, status));
+  endtask
+
+  task reg_read(input logic [15:0] addr, output logic [31:0] data);
+    int status;
+    u_host.read(addr, data, status);
+    if (status != int'(RESP_OKAY)) check(0, $sformatf("read %h answered %0d", addr, status));
+  endtask
+
+  // Queue every write at once with no host delay, so that each one follows
+  // the response of the one before it by a single cycle.
+  task write_back_to_back(input logic [15:0] addrs[$], input logic [31:0] values[$]);
+    int status[$];
+    u_host.write_burst(addrs, values, status);
+    foreach (status[i])
+      if (status[i] != int'(RESP_OKAY))
+        check(0, $sformatf("back-to-back write %h = %h answered %0d", addrs[i], values[i], status[i]
+              ));
+  endtask
+
+  task expect_reg(input logic [15:0] addr, input logic [31:0] mask, input logic [31:0] value,
+                  input string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    check((data & mask) == value, $sformatf(
+          "%s: %h reads %h, expected %h under mask %h", what, addr, data, value, mask));
+  endtask
+
+  task read_sample_index(output longint index);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    longint unsigned edge_at_read;
+    reg_read(REG_SAMPLE_INDEX_LO, lo);
+    edge_at_read = u_fe.edge_count;
+    reg_read(REG_SAMPLE_INDEX_HI, hi);
+    index = longint'({hi[15:0], lo});
+    offset_estimate = longint'(edge_at_read) - index - 24;
+  endtask
+
+  task host_command(input cmd_op_e op, input int ch);
+    reg_write(REG_CMD, command_word(op, ch));
+  endtask
+
+  function logic [31:0] command_word(cmd_op_e op, int ch);
+    return 32'(ch) | (32'(op) << 8);
+  endfunction
+
+  // TIME
+  task wait_us(input real us);
+    longint unsigned target;
+    target = u_fe.edge_count + longint'(us * FS_HZ * 1.0e-6);
+    while (u_fe.edge_count < target) @(posedge clk);
+  endtask
+
+  task wait_edge(input longint unsigned edge_number);
+    while (u_fe.edge_count < edge_number) @(posedge clk);
+  endtask
+
+  // SATELLITES
+  function sgn_tb_sat make_ca(int prn, real cn0, real doppler, real delay);
+    sgn_tb_sat sat;
+    bit g1[];
+    bit g2[];
+    bit check_seq[];
+    sat = new($sformatf("ca%0d", prn));
+    sat.band = 0;
+    sat.boc = 0;
+    sat.use_mem = 0;
+    sgn_tb_codes::ca_code(prn, sat.code);
+    sat.code_len = 1023;
+    sat.chip_hz = 1.023e6;
+    sat.carrier_hz = L1_HZ;
+    sat.lfsr1 = '{taps: 32'h204, init: 32'h3FF, stages_m1: 9, reload_en: 0, reload_idx: 0};
+    sgn_tb_codes::spec_lfsr(sat.lfsr1, 1023, g1);
+    g2 = new[1023];
+    foreach (g2[i]) g2[i] = sat.code[i] ^ g1[i];
+    sat.lfsr2 = '{
+        taps: 32'h3A6,
+        init: sgn_tb_codes::init_from_seq(g2, 10),
+        stages_m1: 9,
+        reload_en: 0,
+        reload_idx: 0
+    };
+    sgn_tb_codes::spec_lfsr(sat.lfsr2, 1023, check_seq);
+    foreach (check_seq[i])
+    if ((check_seq[i] ^ g1[i]) != sat.code[i]) $fatal(1, "C/A PRN %0d host form differs", prn);
+    sat.bit_epochs = 20;
+    sat.cn0_dbhz = cn0;
+    sat.doppler_hz = doppler;
+    sat.delay_chips = delay;
+    sat.carr_phase0 = gen.rng.uniform();
+    return sat;
+  endfunction
+
+  function sgn_tb_sat make_l5(int unsigned xb_init, bit [19:0] sec_word, int sec_len, real cn0,
+                              real doppler, real delay);
+    sgn_tb_sat sat;
+    bit xa[];
+    bit xb[];
+    sat = new($sformatf("l5_%h", xb_init));
+    sat.band = 1;
+    sat.boc = 0;
+    sat.use_mem = 0;
+    sgn_tb_codes::l5_code(xb_init, sat.code);
+    sat.code_len = 10230;
+    sat.chip_hz = 10.23e6;
+    sat.carrier_hz = L5_HZ;
+    sat.lfsr1 = '{
+        taps: 32'h1B00,
+        init: 32'h1FFF,
+        stages_m1: 12,
+        reload_en: 1,
+        reload_idx: 8190
+    };
+    sat.lfsr2 = '{taps: 32'h18ED, init: xb_init, stages_m1: 12, reload_en: 0, reload_idx: 0};
+    sgn_tb_codes::spec_lfsr(sat.lfsr1, 10230, xa);
+    sgn_tb_codes::spec_lfsr(sat.lfsr2, 10230, xb);
+    foreach (xa[i]) if ((xa[i] ^ xb[i]) != sat.code[i]) $fatal(1, "L5 host form differs at %0d", i);
+    sgn_tb_codes::bits_from_word(longint'(sec_word) & ((64'd1 << sec_len) - 1), sec_len, sat.sec);
+    sat.sec_len = sec_len;
+    sat.bit_epochs = sec_len;
+    sat.cn0_dbhz = cn0;
+    sat.doppler_hz = doppler;
+    sat.delay_chips = delay;
+    sat.carr_phase0 = gen.rng.uniform();
+    return sat;
+  endfunction
+
+  function sgn_tb_sat make_mem(string name, bit band, int len, int mem_base, bit [19:0] sec_word,
+                               int sec_len, real cn0, real doppler, real delay);
+    sgn_tb_sat sat;
+    sat = new(name);
+    sat.band = band;
+    sat.boc = (band == 0);
+    sat.use_mem = 1;
+    sat.mem_base = mem_base;
+    sgn_tb_codes::random_code(gen.rng, len, sat.code);
+    sat.code_len = len;
+    sat.chip_hz = band ? 10.23e6 : 1.023e6;
+    sat.carrier_hz = band ? L5_HZ : L1_HZ;
+    sat.lfsr1 = '{default: 0};
+    sat.lfsr2 = '{default: 0};
+    if (sec_len > 1) begin
+      sgn_tb_codes::bits_from_word(longint'(sec_word), sec_len, sat.sec);
+      sat.sec_len = sec_len;
+    end
+    sat.bit_epochs = band ? 20 : 1;
+    sat.cn0_dbhz = cn0;
+    sat.doppler_hz = doppler;
+    sat.delay_chips = delay;
+    sat.carr_phase0 = gen.rng.uniform();
+    return sat;
+  endfunction
+
+  // CHANNEL SET-UP
+  task upload_code(sgn_tb_sat sat);
+    logic [63:0] word;
+    int words;
+    words = (sat.code_len + 64 + 63) / 64;
+    reg_write(REG_CODE_ADDR, 32'(sat.mem_base));
+    for (int w = 0; w < words; w++) begin
+      for (int b = 0; b < 64; b++) word[b] = sat.code[(w*64+b)%sat.code_len];
+      reg_write(REG_CODE_DATA_LO, word[31:0]);
+      reg_write(REG_CODE_DATA_HI, word[63:32]);
+      note($sformatf("code p=%0d addr=%0d data=%h", phase, sat.mem_base + w, word));
+    end
+  endtask
+
+  // Log the end of the run of a channel at a tag change. The run ends no
+  // earlier than the index read before the command and no later than the
+  // index read after its response.
+  task note_tag_change(input string what, input int ch, input longint index_at_issue);
+    longint index_done;
+    read_sample_index(index_done);
+    note($sformatf(
+         "retag p=%0d ch=%0d cmd=%s tag=%0d index_at_issue=%0d index_done=%0d",
+         phase,
+         ch,
+         what,
+         tag_by_ch[ch],
+         index_at_issue,
+         index_done
+         ));
+  endtask
+
+  // Staging writes and the CMD write of an ASSIGN, with the bookkeeping.
+  function void assign_writes(input int ch, input sgn_tb_sat sat, input int half_narrow,
+                              input int half_wide, ref logic [15:0] addrs[$],
+                              ref logic [31:0] values[$]);
+    logic [127:0] sec_code;
+    logic [ 31:0] code_ctrl;
+    logic [ 31:0] code_len;
+    sec_code = '0;
+    for (int s = 0; s < sat.sec_len; s++) sec_code[s] = sat.sec[s];
+    code_ctrl = 32'(sat.use_mem) | (32'(sat.boc) << 1) | (32'(sat.band) << 2) |
+        (32'(sat.sec_len - 1) << 16);
+    code_len = 32'(sat.code_len - 1) | (32'(sat.mem_base) << 16);
+    addrs.push_back(REG_CODE_CTRL);
+    values.push_back(code_ctrl);
+    addrs.push_back(REG_CODE_LEN);
+    values.push_back(code_len);
+    addrs.push_back(REG_LFSR1_POLY);
+    values.push_back((sat.lfsr1.taps & 32'hFFFF) | (sat.lfsr1.init << 16));
+    addrs.push_back(REG_LFSR1_CTRL);
+    values.push_back(
+        sat.lfsr1.stages_m1 | (sat.lfsr1.reload_idx << 16) | (32'(sat.lfsr1.reload_en) << 31));
+    addrs.push_back(REG_LFSR2_POLY);
+    values.push_back((sat.lfsr2.taps & 32'hFFFF) | (sat.lfsr2.init << 16));
+    addrs.push_back(REG_LFSR2_CTRL);
+    values.push_back(
+        sat.lfsr2.stages_m1 | (sat.lfsr2.reload_idx << 16) | (32'(sat.lfsr2.reload_en) << 31));
+    addrs.push_back(REG_SPACING);
+    values.push_back(32'(half_narrow) | (32'(half_wide) << 16));
+    for (int r = 0; r < 4; r++) begin
+      addrs.push_back(REG_SEC_CODE0 + 16'(4 * r));
+      values.push_back(sec_code[32*r+:32]);
+    end
+    addrs.push_back(REG_CMD);
+    values.push_back(command_word(CMD_ASSIGN, ch));
+    sat_by_ch[ch] = sat;
+    tag_by_ch[ch] = tag_by_ch.exists(ch) ? ((tag_by_ch[ch] + 1) & 8'hFF) : 1;
+    note($sformatf(
+         {
+           "assign p=%0d ch=%0d sat=%s src=%0d boc=%0d band=%0d len_m1=%0d ",
+           "mem_base=%0d l1_taps=%0d l1_init=%0d l1_stages_m1=%0d l1_reload_en=%0d ",
+           "l1_reload_idx=%0d l2_taps=%0d l2_init=%0d l2_stages_m1=%0d ",
+           "l2_reload_en=%0d l2_reload_idx=%0d sec_len_m1=%0d sec_code=%h ",
+           "half_narrow=%0d half_wide=%0d tag=%0d"
+         },
+         phase,
+         ch,
+         sat.name,
+         sat.use_mem,
+         sat.boc,
+         sat.band,
+         sat.code_len - 1,
+         sat.mem_base,
+         sat.lfsr1.taps,
+         sat.lfsr1.init,
+         sat.lfsr1.stages_m1,
+         sat.lfsr1.reload_en,
+         sat.lfsr1.reload_idx,
+         sat.lfsr2.taps,
+         sat.lfsr2.init,
+         sat.lfsr2.stages_m1,
+         sat.lfsr2.reload_en,
+         sat.lfsr2.reload_idx,
+         sat.sec_len - 1,
+         sec_code,
+         half_narrow,
+         half_wide,
+         tag_by_ch[ch]
+         ));
+  endfunction
+
+  task assign_channel(input int ch, input sgn_tb_sat sat, input int half_narrow,
+                      input int half_wide);
+    logic [15:0] addrs[$];
+    logic [31:0] values[$];
+    longint index_at_issue;
+    bit running;
+    running = tag_by_ch.exists(ch);
+    if (running) read_sample_index(index_at_issue);
+    assign_writes(ch, sat, half_narrow, half_wide, addrs, values);
+    foreach (addrs[i]) reg_write(addrs[i], values[i]);
+    if (running) note_tag_change("assign", ch, index_at_issue);
+  endtask
+
+  // Staging writes and the CMD write of an arm at the first code epoch of the
+  // satellite that starts at least margin sample periods after now_index.
+  function void arm_writes(input int ch, input longint margin, input int code_ofs,
+                           input longint now_index, ref logic [15:0] addrs[$],
+                           ref logic [31:0] values[$]);
+    sgn_tb_sat sat;
+    real edge_min;
+    real phase_chips;
+    real start_edge;
+    real rate;
+    longint epoch;
+    longint target;
+    longint period;
+    longint code_rate;
+    longint carr_rate;
+    sat = sat_by_ch[ch];
+    edge_min = real'(now_index + margin + offset_estimate);
+    phase_chips = sat.code_phase(edge_min);
+    epoch = longint'($floor(phase_chips / real'(sat.code_len))) + 1;
+    start_edge = edge_min;
+    for (int iteration = 0; iteration < 4; iteration++)
+    start_edge += (real'(epoch) * real'(sat.code_len) - sat.code_phase(
+        start_edge
+    )) / sat.code_rate(
+        start_edge
+    );
+    rate = sat.code_rate(start_edge);
+    target = longint'((start_edge - real'(offset_estimate)) * TWO_POW_16);
+    period = longint'(real'(sat.code_len) / rate * TWO_POW_16);
+    code_rate = longint'(rate * TWO_POW_32);
+    carr_rate = longint'((sat.doppler_hz + sat.doppler_rate_hz * start_edge / FS_HZ) / FS_HZ *
+                         TWO_POW_32);
+    addrs.push_back(REG_ARM_TARGET_FRAC);
+    values.push_back(32'(target & 16'hFFFF));
+    addrs.push_back(REG_ARM_TARGET_LO);
+    values.push_back(32'(target >> 16));
+    addrs.push_back(REG_ARM_TARGET_HI);
+    values.push_back(32'((target >> 48) & 16'hFFFF));
+    addrs.push_back(REG_ARM_PERIOD_FRAC);
+    values.push_back(32'(period & 16'hFFFF));
+    addrs.push_back(REG_ARM_PERIOD_INT);
+    values.push_back(32'((period >> 16) & 24'hFF_FFFF));
+    addrs.push_back(REG_ARM_EPOCH);
+    values.push_back(32'(epoch & 16'hFFFF) | (32'(epoch % sat.sec_len) << 16));
+    addrs.push_back(REG_ARM_CARR_RATE);
+    values.push_back(32'(carr_rate));
+    addrs.push_back(REG_ARM_CODE_RATE);
+    values.push_back(32'(code_rate));
+    addrs.push_back(REG_ARM_CODE_OFS);
+    values.push_back(32'(code_ofs));
+    addrs.push_back(REG_CMD);
+    values.push_back(command_word(CMD_ARM, ch));
+    tag_by_ch[ch] = (tag_by_ch[ch] + 1) & 8'hFF;
+    arm_epoch_by_ch[ch] = epoch;
+    arm_target_by_ch[ch] = target;
+    arm_period_by_ch[ch] = period;
+    note($sformatf(
+         {
+           "arm p=%0d ch=%0d target=%0d period=%0d epoch=%0d sec_idx=%0d ",
+           "carr_rate=%0d code_rate=%0d code_ofs=%0d index_at_issue=%0d tag=%0d"
+         },
+         phase,
+         ch,
+         target,
+         period,
+         epoch & 16'hFFFF,
+         epoch % sat.sec_len,
+         32'(carr_rate),
+         code_rate,
+         code_ofs,
+         now_index,
+         tag_by_ch[ch]
+         ));
+  endfunction
+
+  task arm_channel(input int ch, input longint margin, input int code_ofs = 0);
+    logic [15:0] addrs[$];
+    logic [31:0] values[$];
+    longint now_index;
+    read_sample_index(now_index);
+    arm_writes(ch, margin, code_ofs, now_index, addrs, values);
+    foreach (addrs[i]) reg_write(addrs[i], values[i]);
+  endtask
+
+  task stop_channel(input int ch);
+    longint index_at_issue;
+    read_sample_index(index_at_issue);
+    host_command(CMD_STOP, ch);
+    tag_by_ch[ch] = (tag_by_ch[ch] + 1) & 8'hFF;
+    note_tag_change("stop", ch, index_at_issue);
+  endtask
+
+  // Epoch of the channel that starts at least margin periods after now.
+  task future_epoch(input int ch, input longint margin, output longint epoch,
+                    output longint now_index);
+    longint start;
+    read_sample_index(now_index);
+    // Never the start epoch itself: the first tag an update can name is the
+    // epoch after the start.
+    epoch = arm_epoch_by_ch[ch] + 1;
+    start = (arm_target_by_ch[ch] + arm_period_by_ch[ch]) >> 16;
+    while (start < now_index + margin) begin
+      epoch++;
+      start += arm_period_by_ch[ch] >> 16;
+    end
+  endtask
+
+  function void rate_writes(input int ch, input longint carr_delta, input longint code_delta,
+                            input longint epoch, input longint now_index, ref logic [15:0] addrs[$],
+                            ref logic [31:0] values[$]);
+    sgn_tb_sat sat;
+    longint carr_rate;
+    longint code_rate;
+    sat = sat_by_ch[ch];
+    carr_rate = longint'(sat.doppler_hz / FS_HZ * TWO_POW_32) + carr_delta;
+    code_rate = longint'(sat.code_rate(real'(now_index)) * TWO_POW_32) + code_delta;
+    addrs.push_back(REG_UPD_CARR_RATE);
+    values.push_back(32'(carr_rate));
+    addrs.push_back(REG_UPD_CODE_RATE);
+    values.push_back(32'(code_rate));
+    addrs.push_back(REG_UPD_EPOCH);
+    values.push_back(32'(epoch & 16'hFFFF));
+    addrs.push_back(REG_CMD);
+    values.push_back(command_word(CMD_RATE, ch));
+    note($sformatf(
+         "rate p=%0d ch=%0d epoch=%0d carr_rate=%0d code_rate=%0d index_at_issue=%0d",
+         phase,
+         ch,
+         epoch & 16'hFFFF,
+         32'(carr_rate),
+         code_rate,
+         now_index
+         ));
+  endfunction
+
+  task rate_update(input int ch, input longint carr_delta, input longint code_delta);
+    logic [15:0] addrs[$];
+    logic [31:0] values[$];
+    longint epoch;
+    longint now_index;
+    future_epoch(ch, 4096, epoch, now_index);
+    rate_writes(ch, carr_delta, code_delta, epoch, now_index, addrs, values);
+    foreach (addrs[i]) reg_write(addrs[i], values[i]);
+  endtask
+
+  function void offset_writes(input int ch, input int offset_rate, input longint epoch,
+                              input longint now_index, ref logic [15:0] addrs[$],
+                              ref logic [31:0] values[$]);
+    addrs.push_back(REG_OFS_RATE);
+    values.push_back(32'(offset_rate));
+    addrs.push_back(REG_OFS_EPOCH);
+    values.push_back(32'(epoch & 16'hFFFF));
+    addrs.push_back(REG_CMD);
+    values.push_back(command_word(CMD_OFFSET, ch));
+    note($sformatf(
+         "offset p=%0d ch=%0d epoch=%0d ofs_rate=%0d index_at_issue=%0d",
+         phase,
+         ch,
+         epoch & 16'hFFFF,
+         offset_rate,
+         now_index
+         ));
+  endfunction
+
+  task code_offset(input int ch, input int offset_rate);
+    logic [15:0] addrs[$];
+    logic [31:0] values[$];
+    longint epoch;
+    longint now_index;
+    future_epoch(ch, 4096, epoch, now_index);
+    offset_writes(ch, offset_rate, epoch, now_index, addrs, values);
+    foreach (addrs[i]) reg_write(addrs[i], values[i]);
+  endtask
+
+  // CONDITIONER AND DMA SET-UP
+  task set_conditioner(input logic [31:0] dc_ctrl, input logic [31:0] blank_ctrl);
+    reg_write(REG_DC_CTRL, dc_ctrl);
+    reg_write(REG_BLANK_CTRL, blank_ctrl);
+    note($sformatf("cond p=%0d dc_ctrl=%0d blank_ctrl=%0d", phase, dc_ctrl, blank_ctrl));
+  endtask
+
+  task dma_start(input int log2_bytes, input logic [59:0] corr_en);
+    ring_log2 = log2_bytes;
+    rd_ptr = 0;
+    u_mem.ring_base = ring_base;
+    u_mem.ring_bytes = longint'(1) << log2_bytes;
+    reg_write(REG_RING_BASE_LO, ring_base[31:0]);
+    reg_write(REG_RING_BASE_HI, 32'(ring_base[39:32]));
+    reg_write(REG_RING_SIZE_LOG2, 32'(log2_bytes));
+    reg_write(REG_RD_PTR, 32'h0);
+    reg_write(REG_CORR_EN_LO, corr_en[31:0]);
+    reg_write(REG_CORR_EN_HI, 32'(corr_en[59:32]));
+    reg_write(REG_DMA_CTRL, 32'h3);
+    note($sformatf("ring p=%0d base=%0d log2=%0d corr_en=%h", phase, ring_base, log2_bytes, corr_en
+         ));
+  endtask
+
+  // RING DRAIN
+  // WR_PTR is read with the cycle of its read data. Every byte below it must
+  // have been committed by an OKAY response before that cycle.
+  task read_wr_ptr(output logic [31:0] wr_ptr);
+    int status;
+    longint unsigned data_cycle;
+    u_host.read(REG_WR_PTR, wr_ptr, status);
+    data_cycle = u_host.last_read_cycle;
+    if (status != int'(RESP_OKAY)) check(0, $sformatf("read WR_PTR answered %0d", status));
+    wr_ptr_reads++;
+    wr_ptr_seen = wr_ptr;
+    check_committed(wr_ptr, data_cycle, "WR_PTR read");
+  endtask
+
+  // Every record from RD_PTR up to wr_ptr is in memory, committed before cycle.
+  function void check_committed(logic [31:0] wr_ptr, longint unsigned cycle, string when);
+    logic [31:0] offset;
+    int unit_count;
+    offset = rd_ptr;
+    while (offset != wr_ptr) begin
+      unit_count = check_record_committed(offset, cycle, when);
+      if (unit_count == 0) return;
+      offset = (offset + 32'(32 * unit_count)) & ((32'd1 << ring_log2) - 1);
+    end
+  endfunction
+
+  // One record at a ring offset, every word committed before cycle. Returns
+  // its unit count, or 0 after a failed check.
+  function int check_record_committed(logic [31:0] offset, longint unsigned cycle, string when);
+    logic [31:0] word_offset;
+    logic [63:0] header;
+    longint unsigned committed_at;
+    bit written;
+    int unit_count;
+    header = u_mem.peek(ring_base + 40'(offset), written);
+    unit_count = int'(header[15:8]);
+    if (!written || unit_count == 0 || unit_count > CORR_REC_UNITS) begin
+      check(0, $sformatf(
+            "%s: record at ring offset %0d is %s (header %h)",
+            when,
+            offset,
+            written ? "malformed" : "not in memory",
+            header
+            ));
+      return 0;
+    end
+    for (int w = 0; w < 4 * unit_count; w++) begin
+      word_offset  = (offset + 32'(8 * w)) & ((32'd1 << ring_log2) - 1);
+      committed_at = u_mem.commit_cycle(ring_base + 40'(word_offset), written);
+      if (!written || committed_at >= cycle) begin
+        check(0, $sformatf(
+              "%s at cycle %0d: word %0d of the record at ring offset %0d is %s",
+              when,
+              cycle,
+              w,
+              offset,
+              written ? $sformatf(
+                  "committed only at cycle %0d", committed_at
+              ) : "not in memory"
+              ));
+        return 0;
+      end
+    end
+    return unit_count;
+  endfunction
+
+  // REC status is set only when WR_PTR advances, so at a rising edge of
+  // o_irq (REC the only enabled source) the record at the last WR_PTR value
+  // read must already be in memory.
+  task watch_rec_irq();
+    bit irq_before;
+    irq_before = 0;
+    forever begin
+      @(posedge clk);
+      if (rec_irq_watch && rst_n && irq && !irq_before) begin
+        rec_irq_edges++;
+        void'(check_record_committed(wr_ptr_seen, u_fe.clk_count, "REC interrupt edge"));
+      end
+      irq_before = irq;
+    end
+  endtask
+
+  // Reads every record below WR_PTR straight from the memory model, which
+  // holds only data answered OKAY, then frees the space through RD_PTR.
+  task drain_ring();
+    logic [31:0] wr_ptr;
+    logic [31:0] size;
+    logic [63:0] words[$];
+    logic [63:0] header;
+    bit written;
+    int unit_count;
+    string line;
+    size = 32'd1 << ring_log2;
+    drain_busy = 1;
+    read_wr_ptr(wr_ptr);
+    if (drain_clears_rec) reg_write(REG_IRQ_STATUS, 32'h1);
+    while (rd_ptr != wr_ptr) begin
+      header = u_mem.peek(ring_base + 40'(rd_ptr), written);
+      unit_count = int'(header[15:8]);
+      if (!written || !((header[7:0] == REC_CORR && unit_count == 2) ||
+                        (header[7:0] == REC_EVENT && unit_count == 1))) begin
+        check(0, $sformatf(
+              "record at ring offset %0d below WR_PTR %0d is %s (header %h)",
+              rd_ptr,
+              wr_ptr,
+              written ? "malformed" : "not in memory",
+              header
+              ));
+        rd_ptr = wr_ptr;
+        break;
+      end
+      words.delete();
+      line = $sformatf("rec p=%0d off=%0d", phase, rd_ptr);
+      for (int w = 0; w < 4 * unit_count; w++) begin
+        logic [31:0] offset;
+        logic [63:0] word;
+        offset = (rd_ptr + 32'(8 * w)) & (size - 1);
+        word   = u_mem.peek(ring_base + 40'(offset), written);
+        if (!written)
+          check(0, $sformatf(
+                "record word %0d at ring offset %0d below WR_PTR not in memory", w, offset));
+        u_mem.forget(ring_base + 40'(offset), 8);
+        line = {line, $sformatf(" %h", word)};
+        words.push_back(word);
+      end
+      note(line);
+      account_record(words);
+      rd_ptr = (rd_ptr + 32'(32 * unit_count)) & (size - 1);
+    end
+    reg_write(REG_RD_PTR, rd_ptr);
+    drain_busy = 0;
+  endtask
+
+  function void account_record(logic [63:0] words[$]);
+    int seq;
+    int ch;
+    records_total++;
+    seq = int'(words[0][47:32]);
+    if (seq_expected >= 0 && seq != seq_expected) seq_jumps++;
+    seq_expected = (seq + 1) & 16'hFFFF;
+    if (words[0][7:0] == REC_CORR) begin
+      ch = int'(words[0][23:16]);
+      records_by_ch[ch] = records_by_ch.exists(ch) ? records_by_ch[ch] + 1 : 1;
+      last_idx_by_key[$sformatf("%0d/%0d", ch, words[0][31:24])] = longint'(words[1][47:0]);
+    end else begin
+      ch = int'(words[0][55:48]);
+      event_records[ch] = event_records.exists(ch) ? event_records[ch] + 1 : 1;
+    end
+  endfunction
+
+  task drain_loop();
+    forever begin
+      wait_us(real'(drain_period_us));
+      if (drain_enable && rst_n) drain_ring();
+    end
+  endtask
+
+  task stop_drain();
+    drain_enable = 0;
+    while (drain_busy) @(posedge clk);
+  endtask
+
+  task final_drain();
+    stop_drain();
+    drain_ring();
+  endtask
+
+  // RESETS
+  // The pins follow the requests at the next edge of their own clock, and
+  // the requests change on the falling edge, so no write races a sampling
+  // edge.
+  task processing_reset(input int cycles);
+    @(negedge clk);
+    rst_n_request = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n_request = 1'b1;
+    @(posedge clk);
+    note($sformatf("hint p=%0d kind=proc_release edge=%0d", phase + 1, u_fe.edge_count));
+  endtask
+
+  task sample_reset(input int cycles);
+    @(negedge fe_clk);
+    fe_rst_n_request = 1'b0;
+    repeat (cycles) @(negedge fe_clk);
+    fe_rst_n_request = 1'b1;
+    @(posedge fe_clk);
+    note($sformatf("hint p=%0d kind=fe_release edge=%0d", phase, u_fe.edge_count));
+  endtask
+
+  // Start a new phase after a processing reset: the checker aligns each
+  // phase on its own.
+  task begin_phase();
+    phase++;
+    seq_expected = -1;
+    tag_by_ch.delete();
+    note($sformatf("phase p=%0d edge=%0d", phase, u_fe.edge_count));
+  endtask
+
+  task start_up();
+    rst_n_request = 1'b0;
+    fe_rst_n_request = 1'b0;
+    repeat (8) @(posedge clk);
+    @(negedge fe_clk);
+    fe_rst_n_request = 1'b1;
+    @(posedge fe_clk);
+    @(negedge clk);
+    rst_n_request = 1'b1;
+    @(posedge clk);
+    note($sformatf("hint p=%0d kind=proc_release edge=%0d", phase, u_fe.edge_count));
+    repeat (4) @(posedge clk);
+  endtask
+
+  task bring_up(input logic [31:0] dc_ctrl, input logic [31:0] blank_ctrl, input int ring_log2_in,
+                input logic [59:0] corr_en);
+    reg_write(REG_IRQ_ENABLE, 32'hFF);
+    set_conditioner(dc_ctrl, blank_ctrl);
+    dma_start(ring_log2_in, corr_en);
+  endtask
+
+  // CHECKS
+  // Registers that must read their reset value.
+  task check_reset_values(input string when);
+    expect_reg(REG_ID, 32'hFFFF_FFFF, 32'h5347_4E31, {when, " ID"});
+    expect_reg(REG_VERSION, 32'hFFFF_FFFF, 32'h0001_0000, {when, " VERSION"});
+    expect_reg(REG_STATUS, 32'h1, 32'h0, {when, " STATUS.TIME_LOST"});
+    expect_reg(REG_GAP_COUNT, 32'hFFFF_FFFF, 32'h0, {when, " GAP_COUNT"});
+    expect_reg(REG_GAP_SAMPLES, 32'hFFFF_FFFF, 32'h0, {when, " GAP_SAMPLES"});
+    expect_reg(REG_DUMP_LOST, 32'hFFFF_FFFF, 32'h0, {when, " DUMP_LOST"});
+    expect_reg(REG_STALL_LIMIT, 32'hFFFF, 32'd64, {when, " STALL_LIMIT"});
+    expect_reg(REG_DC_CTRL, 32'hFF3, 32'h110, {when, " DC_CTRL (a shift of 0 reads as 1)"});
+    expect_reg(REG_BLANK_CTRL, 32'h3, 32'h0, {when, " BLANK_CTRL enables"});
+    expect_reg(REG_AGC_CTRL, 32'h1F, 32'd16, {when, " AGC_CTRL"});
+    expect_reg(REG_CMD_STATUS, 32'h1, 32'h0, {when, " CMD_STATUS"});
+    expect_reg(REG_DMA_CTRL, 32'h3, 32'h0, {when, " DMA_CTRL"});
+    expect_reg(REG_DMA_STATUS, 32'h1, 32'h0, {when, " DMA_STATUS.ERROR"});
+    expect_reg(REG_RING_SIZE_LOG2, 32'h1F, 32'd12, {when, " RING_SIZE_LOG2"});
+    expect_reg(REG_RD_PTR, 32'hFFFF_FFFF, 32'h0, {when, " RD_PTR"});
+    expect_reg(REG_WR_PTR, 32'hFFFF_FFFF, 32'h0, {when, " WR_PTR"});
+    expect_reg(REG_REC_DROP, 32'hFFFF_FFFF, 32'h0, {when, " REC_DROP"});
+    expect_reg(REG_CORR_EN_LO, 32'hFFFF_FFFF, 32'h0, {when, " CORR_EN_LO"});
+    expect_reg(REG_CORR_EN_HI, 32'h0FFF_FFFF, 32'h0, {when, " CORR_EN_HI"});
+    for (int ch = 0; ch < NUM_CHANNELS; ch += 7)
+      expect_reg(REG_CH_STATE + 16'(4 * ch), 32'h1FF, 32'h0, $sformatf("%s CH_STATE %0d", when, ch
+                 ));
+  endtask
+
+  // Every enabled status bit drives o_irq and nothing else does.
+  task check_irq_level(input string when);
+    logic [31:0] status;
+    logic [31:0] enable;
+    reg_read(REG_IRQ_STATUS, status);
+    reg_read(REG_IRQ_ENABLE, enable);
+    check(irq == ((status & enable & 32'hFF) != 0), $sformatf(
+          "%s: o_irq %0b with status %h enable %h", when, irq, status, enable));
+  endtask
+
+  function logic [59:0] channel_mask(int channels[$]);
+    logic [59:0] mask;
+    mask = '0;
+    foreach (channels[i]) mask[channels[i]] = 1'b1;
+    return mask;
+  endfunction
+
+  // First sample edge after after_edge at which channel ch is half way through
+  // an epoch, from its arm and the offset estimate.
+  function longint unsigned mid_epoch_edge(int ch, longint unsigned after_edge);
+    real start;
+    real period;
+    real count;
+    start  = real'(arm_target_by_ch[ch]) / TWO_POW_16 + real'(offset_estimate);
+    period = real'(arm_period_by_ch[ch]) / TWO_POW_16;
+    count  = $ceil((real'(after_edge) - start) / period - 0.5);
+    if (count < 0.0) count = 0.0;
+    return longint'(start + (count + 0.5) * period);
+  endfunction
+
+  // First dump index of channel ch at or after an index, from its arm.
+  function longint next_dump_index(int ch, longint index);
+    longint target;
+    target = arm_target_by_ch[ch];
+    while ((target >> 16) < index) target += arm_period_by_ch[ch];
+    return (target + 64'hFFFF) >> 16;
+  endfunction
+
+  // Pause i_clk long enough that about drops samples cannot enter the full FIFO.
+  task fifo_overflow(input int drops, input string what, input bit time_lost = 0);
+    logic [31:0] gap_samples_before;
+    logic [31:0] gap_samples_after;
+    logic [31:0] gap_count_before;
+    logic [31:0] gap_count_after;
+    reg_read(REG_GAP_SAMPLES, gap_samples_before);
+    reg_read(REG_GAP_COUNT, gap_count_before);
+    pause_for(drops, "");
+    wait_us(100.0);
+    reg_read(REG_GAP_SAMPLES, gap_samples_after);
+    reg_read(REG_GAP_COUNT, gap_count_after);
+    note($sformatf(
+         "overflow p=%0d name=%s target=%0d gap_samples=%0d markers=%0d time_lost=%0d",
+         phase,
+         what,
+         drops,
+         gap_samples_after - gap_samples_before,
+         gap_count_after - gap_count_before,
+         time_lost
+         ));
+    $display("overflow %s: about %0d drops targeted, GAP_SAMPLES +%0d, GAP_COUNT +%0d", what,
+             drops, gap_samples_after - gap_samples_before, gap_count_after - gap_count_before);
+    check(gap_count_after > gap_count_before, $sformatf("%s: an i_clk pause marks a gap", what));
+  endtask
+
+  // One i_clk pause with its hints for the checker.
+  task pause_for(input int drops, input string what);
+    note($sformatf(
+         "hint p=%0d kind=clk_pause edge=%0d samples=%0d", phase, u_fe.edge_count, drops + CDC_DEPTH
+         ));
+    u_fe.pause_clk(real'(drops + CDC_DEPTH) * 1.0e9 / FS_HZ);
+    note($sformatf("hint p=%0d kind=clk_resume edge=%0d", phase, u_fe.edge_count));
+  endtask
+
+  // Both satellites of a band share the generator with the channels that
+  // track them.
+  task standard_sky(input bit with_memory_codes);
+    sgn_tb_sat sat;
+    sat = make_ca(3, 45.0, 1200.0, 100.3);
+    gen.add_sat(sat);
+    sat_by_ch[0] = sat;
+    sat = make_ca(11, 42.0, -2500.0, 700.7);
+    gen.add_sat(sat);
+    sat_by_ch[7] = sat;
+    sat = make_l5(13'h0A5F, 20'h00035, 10, 46.0, 1200.0 * 115.0 / 154.0, 5000.5);
+    gen.add_sat(sat);
+    sat_by_ch[30] = sat;
+    if (with_memory_codes) begin
+      sat = make_mem("e1", 0, 4092, 0, 20'h0, 1, 46.0, -800.0, 2000.25);
+      gen.add_sat(sat);
+      sat_by_ch[21] = sat;
+      sat = make_mem("e5a", 1, 10230, 128, 20'h842E9, 20, 45.0, -800.0 * 115.0 / 154.0, 3000.75);
+      gen.add_sat(sat);
+      sat_by_ch[59] = sat;
+    end
+  endtask
+
+  function int half_narrow_of(sgn_tb_sat sat);
+    return sat.band ? 128 : (sat.boc ? 32 : 64);
+  endfunction
+
+  function int half_wide_of(sgn_tb_sat sat);
+    return sat.band ? 256 : (sat.boc ? 64 : 128);
+  endfunction
+
+  // Upload the memory codes, assign every channel of sat_by_ch and arm it.
+  task start_channels();
+    int channels[$];
+    sgn_tb_sat sat;
+    foreach (sat_by_ch[ch]) channels.push_back(ch);
+    foreach (channels[i]) begin
+      sat = sat_by_ch[channels[i]];
+      if (sat.use_mem) upload_code(sat);
+    end
+    foreach (channels[i]) begin
+      sat = sat_by_ch[channels[i]];
+      assign_channel(channels[i], sat, half_narrow_of(sat), half_wide_of(sat));
+    end
+    foreach (channels[i]) arm_channel(channels[i], 4096);
+    foreach (channels[i])
+      expect_reg(REG_CH_STATE + 16'(4 * channels[i]), 32'h1FF,
+                 32'h100 | 32'(tag_by_ch[channels[i]]), $sformatf(
+                 "CH_STATE %0d after ASSIGN and ARM", channels[i]));
+  endtask
+
+  function int expected_min_records(int ch, longint end_index);
+    longint start;
+    longint period;
+    start  = arm_target_by_ch[ch] >> 16;
+    period = arm_period_by_ch[ch] >> 16;
+    if (end_index <= start + 2 * period) return 0;
+    // the last epoch may still sit in the dump path at the final drain
+    return int'((end_index - start) / period) - 2;
+  endfunction
+
+  task check_channels_reported(input string when);
+    longint end_index;
+    read_sample_index(end_index);
+    foreach (sat_by_ch[ch]) begin
+      int seen;
+      seen = records_by_ch.exists(ch) ? records_by_ch[ch] : 0;
+      check(seen >= expected_min_records(ch, end_index), $sformatf(
+            "%s: channel %0d wrote %0d correlator records, at least %0d expected",
+            when,
+            ch,
+            seen,
+            expected_min_records(
+                ch, end_index
+            )
+            ));
+    end
+  endtask
+
+  task check_agc_bank();
+    logic [31:0] seq_before;
+    logic [31:0] seq_after;
+    logic [31:0] control;
+    logic [31:0] value;
+    longint bin_total;
+    int window;
+    reg_read(REG_AGC_CTRL, control);
+    window = 1 << control[4:0];
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      reg_read(REG_AGC_SEQ, seq_before);
+      for (int band = 0; band < 2; band++) begin
+        logic [15:0] base;
+        base = band ? REG_AGC_L5_BASE : REG_AGC_L1_BASE;
+        bin_total = 0;
+        for (int b = 0; b < 4; b++) begin
+          reg_read(base + 16'(4 * b), value);
+          bin_total += longint'(value);
+        end
+        reg_read(REG_AGC_SEQ, seq_after);
+        if (seq_after != seq_before) break;
+        check(seq_before == 0 || bin_total == 2 * longint'(window), $sformatf(
+              "AGC band %0d: bin_total sum to %0d over a window of %0d samples",
+              band,
+              bin_total,
+              window
+              ));
+        reg_read(base + 16'd16, value);
+        check(seq_before == 0 || value <= 32'(window), $sformatf(
+              "AGC band %0d: SAT %0d within the window", band, value));
+      end
+      if (seq_after == seq_before) begin
+        check(seq_before != 0, "AGC windows close during the run");
+        break;
+      end
+    end
+  endtask
+
+  task check_quiet_end(input string when);
+    expect_reg(REG_DUMP_LOST, 32'hFFFF_FFFF, 32'h0, {when, ": DUMP_LOST"});
+    expect_reg(REG_REC_DROP, 32'hFFFF_FFFF, 32'h0, {when, ": REC_DROP"});
+    expect_reg(REG_DMA_STATUS, 32'h1, 32'h0, {when, ": DMA_STATUS.ERROR"});
+  endtask
+
+endclass

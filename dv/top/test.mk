@@ -1,0 +1,46 @@
+# Top-level tests share one testbench build in $(BUILD)/v_top and run it with
+# a +test plusarg each. The checker then compares the ring records and events
+# against the reference model.
+TOP_BUILD := $(BUILD)/v_top
+TOP_BIN := $(TOP_BUILD)/Vsgn_top_tb
+TOP_SRC := $(wildcard rtl/*/*.sv) rtl/sgn_top.f $(wildcard dv/tb/*.sv) \
+	$(wildcard dv/top/*.sv) $(wildcard dv/top/*.svh) dv/top/top.f
+
+$(TOP_BIN): $(TOP_SRC)
+	$(call vl_build,v_top,dv/top/top.f,sgn_top_tb)
+
+# top_run,NAME,PLUSARGS
+define top_run
+TESTS += top_$(1)
+test-top_$(1): $(TOP_BIN)
+	rm -rf $(TOP_BUILD)/$(1)
+	mkdir -p $(TOP_BUILD)/$(1)
+	$(TOP_BIN) $(VL_RUN_FLAGS) +test=$(1) +out=$(TOP_BUILD)/$(1) $(2) 2>&1 | tee $(TOP_BUILD)/$(1)/sim.log
+	$(PYTHON) dv/top/check_top.py $(TOP_BUILD)/$(1)
+endef
+
+$(eval $(call top_run,corr,+run_us=5000))
+$(eval $(call top_run,overflow,+run_us=3500))
+$(eval $(call top_run,gaps,+run_us=5000))
+$(eval $(call top_run,slow_clock,+run_us=4000 +slow_ppm=2000))
+$(eval $(call top_run,reset_sample,+run_us=3000))
+$(eval $(call top_run,reset_proc,+run_us=3500))
+$(eval $(call top_run,reset_pulse,+run_us=3500))
+$(eval $(call top_run,dma,+run_us=8000))
+$(eval $(call top_run,stall,+run_us=3000))
+$(eval $(call top_run,stall_index,+run_us=3000 +stall_index_exact))
+$(eval $(call top_run,reassign,+run_us=4000))
+$(eval $(call top_run,stop,+run_us=5000))
+$(eval $(call top_run,cmd_b2b,+run_us=4000))
+$(eval $(call top_run,arm_gap,+run_us=3500))
+$(eval $(call top_run,overrange,+run_us=4000))
+$(eval $(call top_run,dma_commit,+run_us=4000))
+
+# The 10 ppm run needs about 8 M samples before the first loss and simulates
+# for about half an hour, so it is kept out of the default suite.
+.PHONY: test-top_slow_clock_10ppm
+test-top_slow_clock_10ppm: $(TOP_BIN)
+	rm -rf $(TOP_BUILD)/slow_clock_10ppm
+	mkdir -p $(TOP_BUILD)/slow_clock_10ppm
+	$(TOP_BIN) $(VL_RUN_FLAGS) +test=slow_clock +out=$(TOP_BUILD)/slow_clock_10ppm +run_us=160000 +slow_ppm=10 2>&1 | tee $(TOP_BUILD)/slow_clock_10ppm/sim.log
+	$(PYTHON) dv/top/check_top.py $(TOP_BUILD)/slow_clock_10ppm
