@@ -26,7 +26,7 @@ endef
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-.PHONY: all test lint elab mutants synth pnr $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS))
+.PHONY: all test lint elab mutants synth pnr timing-engine $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS))
 all: lint elab test
 
 # LINT
@@ -109,6 +109,11 @@ mutants:
 # SYNTHESIS AND LAYOUT (ASAP7, not part of CI)
 ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(abspath $(BUILD))/orfs REPO_ROOT=$(CURDIR)
+
+# One engine alone at the slow corner, synthesis or placement (STAGE=place).
+STAGE ?= synth
+timing-engine:
+	bash syn/engine/timing.sh $(BUILD)/timing_engine $(STAGE)
 
 synth:
 	test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }

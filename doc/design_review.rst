@@ -28,7 +28,8 @@ Findings
      - A block always holds 64 arrived samples. A gap is a marker (offset and
        count) inside the block, a second gap merges into the first, and after
        a gap the backlog is discarded back to its nominal level.
-     - no test yet
+     - ``test-top_overflow`` (one transient, then no loss), ``test-top_slow_clock`` (2,000 ppm slow), ``test-block_seq``; ``test-top_slow_clock_10ppm`` (10 ppm slow, run outside the default
+       suite)
    * - DR-02
      - A 12-sample drop while the NCOs advance only over processed samples.
        L5/E5a replicas fall 2 chips behind and lose lock, C/A falls 0.2 chip
@@ -38,7 +39,8 @@ Findings
      - At the marker the carrier phase gains count times rate through a
        multiply, and the code phase gains the same, with the LFSRs stepped
        forward during the read-ahead.
-     - no test yet
+     - ``test-engine`` (gaps of 1, 9, 12, 16 and 255 samples on LFSR and
+       memory codes, an epoch inside a gap, ``rate_max``), ``test-top_gaps``
    * - DR-03
      - A sample-domain reset alone returns the write pointer to 0, the read
        side replays 11 old entries, and a sample index restarted at 0 stalls
@@ -49,7 +51,8 @@ Findings
        and the read side sees it empty until the sample side acknowledges.
        The sample index lives in the processing domain, and the first entry
        after a sample-domain reset carries a restart bit (time-lost gap).
-     - no test yet
+     - ``test-cdc_fifo``, ``test-top_reset_sample``, ``test-top_reset_proc``, ``test-top_reset_pulse`` (one-cycle processing
+       reset)
    * - DR-04
      - The host reassigns a channel while a stale dump still causes a requeue,
        or while a narrow job for the old PRN runs. The request, job and arm
@@ -61,14 +64,17 @@ Findings
        and are dropped when stale. Sequencer stops and starts increment the
        tag, and the loop processor and lock monitor reinitialize a channel
        when its tag changes.
-     - no test yet
+     - Engine and arbiter part: ``test-engine`` (``reassign``,
+       ``lost_retag``), ``test-top_reassign``, ``test-top_stop``.
+       Sequencer and job part: not built yet
    * - DR-05
      - A 4-bit tag wraps within 8 us of host commands, well inside the 42 us
        dump window and a 20-epoch coherent sum, so an old update is accepted.
      - low
      - The tag is 8 bits wide, and a tag change reinitializes the channel
        (DR-04).
-     - no test yet
+     - ``test-engine`` (``mixed`` cases reassign channels with dumps in
+       flight); the storm at the top level is not built yet
    * - DR-06
      - An E5a-Q channel restarted from its partner starts its secondary index
        at 0. Every dump carries a wrong sign pattern, the pilot PLL and long
@@ -79,7 +85,8 @@ Findings
        the partner's epoch count since its edge. The lock monitor runs
        secondary sync, one rotation per cycle, and sends an epoch-tagged
        correction. Pilot atan2 and long sums wait for sync.
-     - no test yet
+     - Arm part: ``test-engine`` (``arm``, ``secondary``). Partner
+       handoff and secondary sync: not built yet
    * - DR-07
      - A genuine PRN 20 dB below a strong one at the same Doppler. TLM and HOW
        words are common to all GPS satellites, so 29 or more bits agree in a
@@ -87,7 +94,7 @@ Findings
        cross-correlation.
      - high
      - Agreement is required in three disjoint 32-bit windows in a row.
-     - no test yet
+     - not built yet
    * - DR-08
      - A false lock W on a strong signal S. Each bit of W ends up to 1 ms
        before the matching bit of S, so W is compared against S shifted by one
@@ -95,7 +102,7 @@ Findings
      - medium
      - Stored bit signs keep the sample index of their bit end, and two bits
        are compared only when their ends lie within half a bit.
-     - no test yet
+     - not built yet
    * - DR-09
      - A BOC side peak is found at dump n. The loop update tagged n+1 and the
        re-centring offset from the sequencer go into the same pending slot,
@@ -104,7 +111,8 @@ Findings
      - medium
      - A separate one-epoch code offset with its own epoch tag, never touched
        by loop updates. The slewed epoch is flagged to the loop processor.
-     - no test yet
+     - ``test-engine`` (``rate_offset``: offset and rate update in one
+       epoch, in one cycle and in different cycles)
    * - DR-10
      - The first inverse FFT frame of a bin follows the forward frame that
        fills its reorder bank, so the one-port bank is read and written in
@@ -113,7 +121,7 @@ Findings
      - low
      - A bubble of one pipeline depth before those frames, about 0.01% of the
        search budget.
-     - no test yet
+     - not built yet
    * - DR-11
      - Reuse jobs J1 and J2 with a narrow job between them. J2 combines 8,192
        fresh samples with 32,768 samples from before J1, 4.7 ms older, sums
@@ -122,7 +130,7 @@ Findings
      - The capture keeps a capture number and a count of unbroken samples. A
        reuse job that does not fit runs as a normal job and says so, and
        every result carries the capture number.
-     - no test yet
+     - not built yet
    * - DR-12
      - A job that waits for K x N new samples can never meet the C/A search
        target, because the wait alone is 3.68 M cycles and the processing
@@ -131,7 +139,7 @@ Findings
      - The capture RAM records as a ring while idle, and a job starts at once
        on the newest unbroken samples. The target is timed from the job push
        with at least 10 ms already captured.
-     - no test yet
+     - not built yet
    * - DR-13
      - The measurement latches code and carrier at index X, but C/N0 and lock
        flags are read when the record is built, up to 100 ms later and after
@@ -140,7 +148,8 @@ Findings
      - medium
      - The lock monitor keeps the current C/N0 and flags in a register array
        that the latch copies at the epoch sample.
-     - no test yet
+     - Snapshot part: ``test-engine`` (``snapshot``). Latch and lock
+       array: not built yet
    * - DR-14
      - An L5 channel handed off from L1 with 30 m of ionospheric delay on L1
        starts 0.8 L5 chip late. Its prompt power looks like 25 dB-Hz, the
@@ -151,20 +160,23 @@ Findings
        partner arms. After a start the outage detector is held off until
        prompt power exceeds very-early and very-late or a programmable time
        has passed.
-     - no test yet
+     - Arm code offset: ``test-engine`` (``arm``). Outage hold-off: not
+       built yet
    * - DR-15
      - The root cause of DR-02 seen as requeue storms. Every L5/E5a channel
        is lost after any gap of 9 or more samples, although the gap count is
        exact.
      - medium
      - As DR-02.
-     - no test yet
+     - ``test-engine`` (``gaps``), ``test-top_gaps``
+
 
 Later findings
 --------------
 
-A later review of the same architecture found the cases below. They are open,
-and each is also listed in the known issues.
+A later review of the same architecture found the cases below. Each fix is
+now in the specification or the architecture note. Those in units that are not
+built yet are also listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -181,28 +193,40 @@ and each is also listed in the known issues.
        them. Pilot channels carry no data, so after secondary removal their
        signs always match.
      - high
-     - open
-     - no test yet
+     - The cross-correlation test needs agreement in a programmable number of
+       consecutive 32-bit windows, 24 by default (768 bits, more than
+       the shared almanac span), and pilots use a constant carrier-phase
+       test instead (architecture note, lock monitoring).
+     - not built yet; rows in the test plan
    * - DR-17
      - A channel that was reassigned or stopped is reported with the lock
        flags and C/N0 of the previous satellite.
      - medium
-     - open
-     - no test yet
+     - Each entry of the lock register array keeps its generation tag, and an
+       entry whose tag differs from the channel's reads as zero C/N0 and
+       no lock.
+     - not built yet; rows in the test plan
    * - DR-18
      - Merged gaps in one block can exceed the 8-bit gap advance without
        setting time-lost.
      - high
-     - open
-     - no test yet
+     - The block sequencer keeps the merged count at full width, advances the
+       index by it, and marks the block time-lost (cause over range)
+       above 255.
+     - ``test-block_seq``, ``test-top_overrange``, ``test-engine``
+       (``markers``)
    * - DR-19
      - A stopped sample clock is neither detected nor flagged.
      - medium
-     - open
-     - no test yet
+     - A processing-domain stall watchdog marks the next sample time-lost and
+       raises ``EV_STALL``. Clearing the lock flags after a long stall
+       belongs to the lock monitor.
+     - ``test-top_stall``, ``test-top_stall_index``; lock part not built yet
    * - DR-20
      - The point at which a DMA record becomes visible to the host was not
        defined.
      - medium
-     - open
-     - no test yet
+     - ``WR_PTR`` and the record interrupt advance only past records whose
+       every unit, and every earlier unit, has an OKAY response;
+       allocation uses a separate internal pointer.
+     - ``test-top_dma_commit``, ``test-top_dma``, ``test-host``
