@@ -78,9 +78,8 @@ built and its tests pass.
      - The back-to-back command test never makes a second ``CMD`` write wait
        for ``awready``, so the hold-off itself is covered only by the host
        unit testbench. The DMA commit test does not compare its records with
-       the model.
-       A reassign storm at the top, AGC statistics window by window against
-       the model, and code RAM writes to a region in use are not tested.
+       the model. A reassign storm at the top, AGC statistics across gaps,
+       and code RAM writes to a region in use are not tested.
      - none
    * - Reference model checks
      - The model has no slow per-sample path to cross-check its vectorized

@@ -133,3 +133,17 @@ Results
 The shares of the sample interface, code and carrier generation, correlator
 array and host units (15 rows, seed 20261220) were drawn and committed before
 any of them was run. The other 15 are drawn with their units.
+
+* One drawn row (a stuck-at-zero on an enum assignment in the CDC FIFO) did
+  not build. It left the table and a replacement row (M16) was drawn for the
+  sample interface with ``REPLACE=1``.
+* M02 (the stall index register) first survived. The block sequencer
+  testbench now also drives a stall pulse in the same cycle as an arrival,
+  and kills it.
+* M03 (the AGC blanked count forced to zero) survived every test until
+  ``test-top_agc`` was added, which compares the AGC registers with the model.
+* M07 (a reset value) survives and carries a waiver, given after reading the
+  code and not proved.
+
+The last ``make mutants`` run killed 14 of the 15 rows and accepted the waiver
+of M07.

@@ -205,6 +205,28 @@ Test cases
        marker at the same edge offset, and every dump over the gap flagged
        ``time_lost`` with no advance, bit-exact with the model.
      - ``test-top_overrange``
+   * - agc
+     - DC removal and blanking on both bands (R 3, H 5) under pulsed
+       interference on both, with ``AGC_CTRL`` set to W 12 at bring-up and to
+       W 11 in mid-window later. Snapshots of ``AGC_SEQ``, the fourteen
+       statistics registers and ``AGC_SEQ`` again are taken every 80 us to
+       140 us, then back to back over two windows, and a snapshot is kept
+       only when its two ``AGC_SEQ`` reads agree. The checker runs the
+       model's AGC windows over the arrived samples (no gap, so the sample
+       edges after the release) and compares the bins, ``SAT``, ``BLANK``
+       and ``POWER`` of both bands. The restart edge of each ``AGC_CTRL``
+       write is searched over the whole stream, and exactly one edge must
+       put every snapshot on the window given by its ``AGC_SEQ`` distance
+       from the value read after the write. That edge must lie between the
+       write less 80 edges and its response, and each window must close
+       before the first ``AGC_SEQ`` read of its snapshot. The test fails
+       with no snapshot or with no blanked sample on either band in the
+       compared windows. ``AGC`` interrupt status is set again after a W1C.
+       A blanked sample is counted in the window of its own arrival, because
+       the interface specification takes every count as the sample leaves
+       the delay line, so the checker calls ``agc_windows`` with
+       ``blank_at_decision`` off.
+     - ``test-top_agc``
    * - slow_clock_10ppm
      - The slow_clock case at 10 ppm over 160 ms. It takes about half an hour
        of simulation, so it is not in ``make test``.
@@ -241,9 +263,9 @@ the gap flag matches the gap events, a dump whose epoch holds a time-lost
 marker carries ``time_lost``, and the sample periods between two dumps times
 the commanded rate make exactly one code period within one sample step.
 
-The default top-level suite (16 targets, ``TEST_JOBS=4``, testbench already
-built) took 5 minutes 4 seconds and 5 minutes 19 seconds in two runs on the
-shared machine. Each simulation took 36 s to 67 s, and the checker 8 s to
+The default top-level suite (the 16 targets before ``agc`` was added,
+``TEST_JOBS=4``, testbench already built) took 5 minutes 4 seconds and 5
+minutes 19 seconds in two runs on the shared machine. Each simulation took 36 s to 67 s, and the checker 8 s to
 160 s (``gaps``).
 
 Known failures
@@ -263,8 +285,6 @@ Not built yet
 * ``EV_DUMP_LOST`` and the ``dump_lost`` flag. The engines dump at most once
   per block per channel, so the dump FIFOs cannot be filled from the ports
   without a stalled record writer, which the AXI memory can hold off.
-* AGC statistics against the model window by window (only the bin total and
-  the saturation bound are checked).
 * Host writes to a code RAM region in use.
 * Blanking and DC removal across gaps, because the specification does not
   say which part of a gap was conditioned before it was discarded.

@@ -115,13 +115,14 @@ def agc_bin(value):
     return 3
 
 
-def agc_windows(raw_i, raw_q, blank, log2_window, blank_at_decision=True):
+def agc_windows(raw_i, raw_q, blank, log2_window, blank_at_decision=False):
     """Closed AGC windows over a stream that starts with a window.
 
-    The bins, saturation count and power are taken on arrival. A blanked
-    sample is counted in the window in which its blanking decision is made
-    (when sample ``n + 16`` arrives) with ``blank_at_decision``, otherwise in
-    the window of its own arrival.
+    Every count of a sample falls in the window of its own position in the
+    stream, as the specification counts samples when they leave the delay
+    line. ``blank_at_decision`` instead counts a blanked sample in the window
+    in which its decision is made (when sample ``n + 16`` arrives); it is kept
+    only to show that the two readings differ.
     """
     size = 1 << max(4, min(24, log2_window))
     raw_i = np.asarray(raw_i, dtype=np.int64)

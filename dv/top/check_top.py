@@ -686,6 +686,266 @@ class Aligner:
         self.compare(produced, self.dumps[0].idx + 1, report=True)
 
 
+# AGC STATISTICS
+AGC_FIELDS = ("bin0", "bin1", "bin2", "bin3", "sat", "blank", "power")
+SEQ_WRAP = 1 << 32
+
+# Sample edges allowed between a sample at the pins and its arrival at the
+# conditioner (input register and FIFO crossing), with margin.
+AGC_LATENCY = 64
+
+# The first arrived sample lies somewhere in this many edges after the reset
+# release, and blanking is computed from both ends of that range.
+AGC_START_UNSURE = 40
+
+
+def agc_segments(entries):
+    """AGC_CTRL writes in log order, each with the snapshots that follow it."""
+    segments = []
+    orphans = 0
+    for kind, fields, _ in entries:
+        if kind == "agc_ctrl":
+            segments.append({
+                "log2": int(fields["log2"]), "seq": int(fields["seq"]),
+                "edge_issue": int(fields["edge_issue"]),
+                "edge_done": int(fields["edge_done"]), "snapshots": [],
+                "discarded": 0})
+        elif kind == "agc" and not segments:
+            orphans += 1
+        elif kind == "agc":
+            seq = int(fields["seq"])
+            if seq != int(fields["seq_after"]):
+                segments[-1]["discarded"] += 1
+                continue
+            values = {}
+            for band, prefix in ((0, "l1"), (1, "l5")):
+                values[band] = [int(fields["%s_%d" % (prefix, number)])
+                                for number in range(len(AGC_FIELDS))]
+            segments[-1]["snapshots"].append({
+                "seq": seq, "values": values,
+                "edge_first": int(fields["edge_first"]),
+                "edge_last": int(fields["edge_last"])})
+    return segments, orphans
+
+
+def agc_cumulative(raw_i, raw_q, blank):
+    """Running sums of every AGC field over the edges, one row per field."""
+    rows = []
+    magnitude_i = np.abs(raw_i)
+    magnitude_q = np.abs(raw_q)
+    for low, high in ((0, 1), (2, 3), (4, 5), (6, 8)):
+        rows.append(((magnitude_i >= low) & (magnitude_i <= high)).astype(
+            np.int64) + ((magnitude_q >= low) & (magnitude_q <= high)))
+    rows.append(((raw_i == -8) | (raw_i == 7) | (raw_q == -8) |
+                 (raw_q == 7)).astype(np.int64))
+    rows.append(blank.astype(np.int64))
+    rows.append(raw_i.astype(np.int64) ** 2 + raw_q.astype(np.int64) ** 2)
+    table = np.zeros((len(rows), len(raw_i) + 1), dtype=np.int64)
+    table[:, 1:] = np.cumsum(np.array(rows), axis=1)
+    return table
+
+
+def agc_match_positions(tables, snapshot, size, first):
+    """Window starts at which both bands equal the snapshot in every field."""
+    count = tables[0].shape[1] - 1
+    starts = np.arange(first, count - size + 1)
+    good = np.ones(len(starts), dtype=bool)
+    for band in (0, 1):
+        sums = tables[band][:, starts + size] - tables[band][:, starts]
+        good &= np.all(sums == np.array(snapshot["values"][band])[:, None],
+                       axis=0)
+    return starts[good]
+
+
+def agc_nearest(tables, snapshot, size, low, high):
+    """Window start in [low, high) with the fewest differing fields."""
+    best = None
+    for start in range(max(low, 0), high):
+        if start + size >= tables[0].shape[1]:
+            break
+        wrong = 0
+        sums = {}
+        for band in (0, 1):
+            sums[band] = list(tables[band][:, start + size] -
+                              tables[band][:, start])
+            wrong += sum(int(a != b) for a, b in
+                         zip(sums[band], snapshot["values"][band]))
+        if best is None or wrong < best[0]:
+            best = (wrong, start, sums)
+    return best
+
+
+def agc_field_text(seen, expected):
+    return ", ".join("%s %d (model %d)" % (name, a, b) for name, a, b in
+                     zip(AGC_FIELDS, seen, expected) if a != b)
+
+
+def check_agc(entries, phases, samples, model, score):
+    """Every consistent AGC snapshot against the model's windows.
+
+    A window is 2^W arrived samples counted from the restart at an AGC_CTRL
+    write. No sample is lost in this test (GAP_COUNT is 0 at the end), so
+    the arrived samples are the sample edges from the first one after the
+    reset release on. The restart edge s0 of a segment is searched over the
+    whole stream: snapshot j with sequence q_j must equal the window that
+    starts at s0 + (q_j - q_0 - 1) * 2^W, where q_0 is AGC_SEQ read just
+    after the write, and exactly one s0 may satisfy every snapshot. That s0
+    must then lie between the write less the input latency and its response.
+    """
+    segments, orphans = agc_segments(entries)
+    score.check(orphans == 0, "agc: no snapshot before the first AGC_CTRL "
+                "write (%d found)" % orphans)
+    if not score.check(len(segments) > 0, "agc: the log holds an AGC_CTRL "
+                       "write"):
+        return
+    dc_ctrl, blank_ctrl = phases[0].cond
+    rst_n = samples["rst_n"]
+    high = np.nonzero(rst_n == 1)[0]
+    if not score.check(len(high) > 0, "agc: the sample reset is released"):
+        return
+    first = int(high[0])
+    score.check(bool(np.all(rst_n[first:] == 1)), "agc: the sample reset "
+                "stays released, so the arrived stream has no break")
+    count = len(rst_n)
+
+    # Blank flags from both ends of the unsure start, over every edge
+    blanks = {}
+    tables = {}
+    for band, prefix in ((0, "l1"), (1, "l5")):
+        cfg = band_cfg(model, dc_ctrl, blank_ctrl, band)
+        score.check(cfg.blank_en == 1 and cfg.blank_h > 0,
+                    "agc: band %d blanks with a hold (R %d, H %d)" %
+                    (band, cfg.blank_r, cfg.blank_h))
+        raw_i = samples[prefix + "_i"]
+        raw_q = samples[prefix + "_q"]
+        pair = []
+        for start in (first, first + AGC_START_UNSURE):
+            flags = np.zeros(count, dtype=bool)
+            flags[start:] = model.blank_flags(raw_i[start:], raw_q[start:],
+                                              cfg.blank_en, cfg.blank_r,
+                                              cfg.blank_h)
+            pair.append(flags)
+        blanks[band] = pair
+        tables[band] = agc_cumulative(raw_i, raw_q, pair[0])
+
+    windows_compared = 0
+    distinct = set()
+    blanked = [0, 0]
+    for number, segment in enumerate(segments):
+        size = 1 << segment["log2"]
+        snapshots = segment["snapshots"]
+        what = "agc segment %d (W %d)" % (number, segment["log2"])
+        print("%s: %d consistent snapshots, %d discarded" %
+              (what, len(snapshots), segment["discarded"]))
+        if not score.check(len(snapshots) > 0, "%s: at least one consistent "
+                           "snapshot" % what):
+            continue
+
+        early = [snapshot["seq"] for snapshot in snapshots
+                 if snapshot["seq"] == segment["seq"]]
+        if not score.check(not early, "%s: every snapshot follows the first "
+                           "window close after the write (AGC_SEQ %d)" %
+                           (what, segment["seq"])):
+            continue
+
+        # Restart candidates of each snapshot, then those all agree on
+        starts_by_snapshot = []
+        for snapshot in snapshots:
+            ahead = (snapshot["seq"] - segment["seq"] - 1) % SEQ_WRAP
+            snapshot["window"] = ahead
+            starts = np.zeros(0, dtype=np.int64)
+            if ahead * size < count:
+                starts = agc_match_positions(tables, snapshot, size, first)
+                starts = starts - ahead * size
+                starts = starts[starts >= first]
+            starts_by_snapshot.append(starts)
+        candidates = starts_by_snapshot[0]
+        for starts in starts_by_snapshot[1:]:
+            candidates = np.intersect1d(candidates, starts)
+        if not score.check(len(candidates) == 1, "%s: exactly one restart "
+                           "edge matches every snapshot (%d found)" %
+                           (what, len(candidates))):
+            # Report the fields against the alignment of the first snapshot
+            # when that one is unique, or else the nearest window to it.
+            candidates = starts_by_snapshot[0]
+            if len(candidates) != 1:
+                snapshot = snapshots[0]
+                low = segment["edge_issue"] - AGC_LATENCY - COND_DELAY + \
+                    snapshot["window"] * size
+                best = agc_nearest(tables, snapshot, size, low,
+                                   segment["edge_done"] + 1 +
+                                   snapshot["window"] * size)
+                if best is not None:
+                    for band in (0, 1):
+                        print("%s: snapshot seq %d band %d, nearest window "
+                              "at edge %d: %s" %
+                              (what, snapshot["seq"], band, best[1],
+                               agc_field_text(snapshot["values"][band],
+                                              best[2][band]) or "equal"))
+                continue
+            print("%s: fields below are against the alignment of the first "
+                  "snapshot alone" % what)
+        restart = int(candidates[0])
+        print("%s: the window restart is sample edge %d, %d edges before the "
+              "AGC_CTRL write response" % (what, restart,
+                                           segment["edge_done"] - restart))
+        score.check(segment["edge_issue"] - AGC_LATENCY - COND_DELAY <=
+                    restart <= segment["edge_done"],
+                    "%s: the restart edge %d lies at the AGC_CTRL write "
+                    "(edges %d to %d)" % (what, restart, segment["edge_issue"],
+                                          segment["edge_done"]))
+
+        # Field by field against the model's own window computation
+        last_window = max(s["window"] for s in snapshots)
+        stop = restart + (last_window + 1) * size
+        score.check(bool(np.array_equal(blanks[0][0][restart:stop],
+                                        blanks[0][1][restart:stop]) and
+                         np.array_equal(blanks[1][0][restart:stop],
+                                        blanks[1][1][restart:stop])),
+                    "%s: blanking in the compared windows does not depend "
+                    "on the first arrived sample" % what)
+        model_windows = {}
+        for band, prefix in ((0, "l1"), (1, "l5")):
+            model_windows[band] = model.agc_windows(
+                samples[prefix + "_i"][restart:stop],
+                samples[prefix + "_q"][restart:stop],
+                blanks[band][0][restart:stop], segment["log2"],
+                blank_at_decision=False)
+        for snapshot in snapshots:
+            window = snapshot["window"]
+            last = restart + (window + 1) * size - 1
+            score.check(last + COND_DELAY < snapshot["edge_first"] and
+                        last + size + COND_DELAY + AGC_LATENCY >
+                        snapshot["edge_last"],
+                        "%s: window %d (seq %d, last sample edge %d) closes "
+                        "before the first AGC_SEQ read (edge %d) and the "
+                        "next one not before the second (edge %d)" %
+                        (what, window, snapshot["seq"], last,
+                         snapshot["edge_first"], snapshot["edge_last"]))
+            for band in (0, 1):
+                expected = model_windows[band][window]
+                expected = list(expected.bins) + [expected.sat,
+                                                  expected.blank,
+                                                  expected.power]
+                seen = snapshot["values"][band]
+                score.check(seen == expected, "%s: seq %d band %d equals the "
+                            "model window %d%s" %
+                            (what, snapshot["seq"], band, window,
+                             "" if seen == expected else ": " +
+                             agc_field_text(seen, expected)))
+                if (number, window) not in distinct:
+                    blanked[band] += expected[AGC_FIELDS.index("blank")]
+            windows_compared += 1
+            distinct.add((number, window))
+    print("agc: %d snapshots of %d windows compared with the model, %d and "
+          "%d blanked samples in them on L1 and L5" %
+          (windows_compared, len(distinct), blanked[0], blanked[1]))
+    score.check(windows_compared > 0, "agc: windows compared with the model")
+    score.check(blanked[0] > 0 and blanked[1] > 0, "agc: the compared "
+                "windows hold blanked samples on both bands (%d and %d)" %
+                (blanked[0], blanked[1]))
+
+
 def main():
     if len(sys.argv) != 2:
         print("usage: check_top.py RUN_DIR")
@@ -768,6 +1028,8 @@ def main():
             check_invariants(phase, score)
         if test in COMPARED:
             Aligner(model, phase, samples, score, test).check()
+    if test == "agc":
+        check_agc(entries, phases, samples, model, score)
 
     with open(os.path.join(run_dir, "check_failures.txt"), "w") as handle:
         for line in score.lines:

@@ -956,6 +956,73 @@ class sgn_top_env;
     end
   endtask
 
+  // AGC window change, logged with the closed-window count after it and the
+  // sample edges around the write, so the checker can place the restart.
+  task set_agc_window(input int log2_window);
+    logic [31:0] control;
+    logic [31:0] seq;
+    longint unsigned edge_issue;
+    longint unsigned edge_done;
+    edge_issue = u_fe.edge_count;
+    reg_write(REG_AGC_CTRL, 32'(log2_window));
+    edge_done = u_fe.edge_count;
+    reg_read(REG_AGC_SEQ, seq);
+    check(u_fe.edge_count - edge_done < 64,
+          "AGC_SEQ read back within 64 samples of the AGC_CTRL write");
+    reg_read(REG_AGC_CTRL, control);
+    check(control[4:0] == 5'(log2_window), $sformatf(
+          "AGC_CTRL reads %0d after a write of %0d", control[4:0], log2_window));
+    note($sformatf(
+         "agc_ctrl p=%0d log2=%0d seq=%0d edge_issue=%0d edge_done=%0d",
+         phase,
+         control[4:0],
+         seq,
+         edge_issue,
+         edge_done
+         ));
+  endtask
+
+  // AGC_SEQ, the fourteen statistics registers, then AGC_SEQ again. The
+  // snapshot is logged either way, and the checker keeps it only when the two
+  // AGC_SEQ reads agree.
+  task agc_snapshot(output bit consistent);
+    logic [31:0] seq_before;
+    logic [31:0] seq_after;
+    logic [31:0] value;
+    longint unsigned edge_start;
+    longint unsigned edge_first;
+    longint unsigned edge_last;
+    longint unsigned edge_end;
+    string line;
+    edge_start = u_fe.edge_count;
+    reg_read(REG_AGC_SEQ, seq_before);
+    edge_first = u_fe.edge_count;
+    line = "";
+    for (int band = 0; band < 2; band++) begin
+      logic [15:0] base;
+      base = band ? REG_AGC_L5_BASE : REG_AGC_L1_BASE;
+      for (int field = 0; field < 7; field++) begin
+        reg_read(base + 16'(4 * field), value);
+        line = {line, $sformatf(" %s_%0d=%0d", band ? "l5" : "l1", field, value)};
+      end
+    end
+    edge_last = u_fe.edge_count;
+    reg_read(REG_AGC_SEQ, seq_after);
+    edge_end   = u_fe.edge_count;
+    consistent = (seq_before == seq_after);
+    note($sformatf(
+         "agc p=%0d seq=%0d seq_after=%0d edge_start=%0d edge_first=%0d edge_last=%0d edge_end=%0d%s",
+         phase,
+         seq_before,
+         seq_after,
+         edge_start,
+         edge_first,
+         edge_last,
+         edge_end,
+         line
+         ));
+  endtask
+
   task check_quiet_end(input string when);
     expect_reg(REG_DUMP_LOST, 32'hFFFF_FFFF, 32'h0, {when, ": DUMP_LOST"});
     expect_reg(REG_REC_DROP, 32'hFFFF_FFFF, 32'h0, {when, ": REC_DROP"});

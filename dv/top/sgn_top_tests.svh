@@ -24,6 +24,7 @@ class sgn_top_test extends sgn_top_env;
       "arm_gap": test_arm_gap();
       "overrange": test_overrange();
       "dma_commit": test_dma_commit();
+      "agc": test_agc();
       default: check(0, {"unknown test ", test_name});
     endcase
   endtask
@@ -68,6 +69,70 @@ class sgn_top_test extends sgn_top_env;
     check_agc_bank();
     expect_reg(REG_IRQ_STATUS, 32'h81, 32'h81, "REC and AGC interrupt status set");
     check_irq_level("corr end");
+  endtask
+
+  // AGC STATISTICS WINDOW BY WINDOW
+  task test_agc();
+    int snapshots  [2];
+    int discarded;
+    bit consistent;
+    gen.dc_offset[0] = 0.4;
+    gen.dc_offset[1] = -0.3;
+    gen.pulse_period = 1499;
+    gen.pulse_width = 6;
+    gen.pulse_phase = 800;
+    gen.pulse_amp = 12.0;
+    gen.pulse_band[0] = 1;
+    gen.pulse_band[1] = 1;
+
+    start_up();
+    reg_write(REG_IRQ_ENABLE, 32'hFF);
+    // DC removal on both bands (k 10 and 12), blanking on both (R 3, H 5)
+    set_conditioner(32'h0000_0CA3, 32'h0005_0033);
+    set_agc_window(12);
+    discarded = 0;
+    snapshots = '{0, 0};
+
+    // Two window sizes, the second set in mid-window to check the restart
+    for (int segment = 0; segment < 2; segment++) begin
+      longint unsigned segment_end;
+      segment_end = u_fe.edge_count + longint'(real'(run_us) * 0.45e-6 * FS_HZ);
+      while (u_fe.edge_count < segment_end) begin
+        wait_us(80.0 + real'($urandom_range(0, 60)));
+        agc_snapshot(consistent);
+        if (consistent) snapshots[segment]++;
+        else discarded++;
+      end
+      if (segment == 0) begin
+        wait_us(13.7);
+        set_agc_window(11);
+      end
+    end
+
+    // Snapshots back to back over more than one window, so one straddles a close
+    begin
+      longint unsigned burst_end;
+      burst_end = u_fe.edge_count + 2 * 2048;
+      while (u_fe.edge_count < burst_end) begin
+        agc_snapshot(consistent);
+        if (consistent) snapshots[1]++;
+        else discarded++;
+      end
+    end
+
+    // AGC status is set again by the next window after a clear
+    expect_reg(REG_IRQ_STATUS, 32'h80, 32'h80, "AGC interrupt status set by closed windows");
+    reg_write(REG_IRQ_STATUS, 32'h80);
+    wait_us(80.0);
+    expect_reg(REG_IRQ_STATUS, 32'h80, 32'h80, "AGC interrupt status set again after W1C");
+    check_irq_level("agc end");
+
+    expect_reg(REG_GAP_COUNT, 32'hFFFF_FFFF, 32'h0, "no gap, so every driven sample arrives");
+    expect_reg(REG_STATUS, 32'h1, 32'h0, "no time lost");
+    check(snapshots[0] >= 4 && snapshots[1] >= 4, $sformatf(
+          "consistent AGC snapshots: %0d at W 12, %0d at W 11", snapshots[0], snapshots[1]));
+    $display("agc: %0d and %0d consistent snapshots, %0d discarded", snapshots[0], snapshots[1],
+             discarded);
   endtask
 
   // ONE TRANSIENT OVERFLOW MID-EPOCH

@@ -35,6 +35,7 @@ $(eval $(call top_run,cmd_b2b,+run_us=4000))
 $(eval $(call top_run,arm_gap,+run_us=3500))
 $(eval $(call top_run,overrange,+run_us=4000))
 $(eval $(call top_run,dma_commit,+run_us=4000))
+$(eval $(call top_run,agc,+run_us=3000))
 
 # The 10 ppm run needs about 8 M samples before the first loss and simulates
 # for about half an hour, so it is kept out of the default suite.

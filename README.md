@@ -48,8 +48,9 @@ the lock monitor with recovery, and the measurement latch are specified in
   prompt, late, very-late and noise correlators, dumps at the code epoch at
   any sample of a slot, and exact advance over gaps.
 - Arm at a sample index, rate updates and one-epoch code offsets tagged by
-  epoch, 8-bit generation tags, and a measurement snapshot at a common epoch
-  sample.
+  epoch, and 8-bit generation tags. The engines capture a snapshot of every
+  channel at a common epoch sample, but the latch that records it is not
+  built yet.
 - AXI4-Lite registers, and a 64-bit AXI4 record writer into a ring that
   publishes a record only after every write of it has an OKAY response.
 
@@ -87,8 +88,8 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | loss with the processing clock 10 ppm slow | 54 of 9,820,884 sample periods in 1 gap (5.5 ppm) | `make test-top_slow_clock_10ppm` (outside the default suite) |
 | one transient FIFO overflow | one gap, then no further loss | `make test-top_overflow` |
 | one engine, worst register-to-register slack at the slow corner, 2,715 ps clock | +1,266 ps after synthesis, +765 ps after placement, 88,647 cells | `make timing-engine`, `make timing-engine STAGE=place` |
-| lint, elaboration and the 23 tests | 5.5 minutes wall time | `make lint elab test` |
-| planted faults (deliberate test bugs on copies) | MUTANT_RESULT | `make mutants` |
+| lint, elaboration and the 24 tests | 5.5 minutes wall time for 23 of them before the AGC test was added | `make lint elab test` |
+| planted faults (deliberate test bugs on copies) | 14 of 15 killed, one waived (M07, reasoning only) | `make mutants` |
 
 The customer's performance targets (C/A search time, code and carrier jitter,
 loss-of-lock latency and false rate, BOC side-peak recovery) belong to units
