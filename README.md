@@ -88,7 +88,7 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | loss with the processing clock 10 ppm slow | 54 of 9,820,884 sample periods in 1 gap (5.5 ppm) | `make test-top_slow_clock_10ppm` (outside the default suite) |
 | one transient FIFO overflow | one gap, then no further loss | `make test-top_overflow` |
 | one engine, worst register-to-register slack at the slow corner, 2,715 ps clock | +1,266 ps after synthesis, +765 ps after placement, 88,647 cells | `make timing-engine`, `make timing-engine STAGE=place` |
-| lint, elaboration and the 24 tests | 5.5 minutes wall time for 23 of them before the AGC test was added | `make lint elab test` |
+| lint, elaboration, the 24 tests and the 15 mutants in a clean clone | about 10 minutes wall time, all passing | `bash .ci/run` (calls `make lint elab test`, then `make mutants`) |
 | planted faults (deliberate test bugs on copies) | 14 of 15 killed, one waived (M07, reasoning only) | `make mutants` |
 
 The customer's performance targets (C/A search time, code and carrier jitter,
