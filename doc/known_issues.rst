@@ -86,3 +86,14 @@ built and its tests pass.
        one, and the galois check covers C/A, L5-Q and E5a-I but not L5-I or
        E5a-Q, for which no initial-state table was typed in.
      - none
+   * - Register block structure
+     - ``sgn_regs`` gates its AXI ready outputs with ``i_rst_n`` directly,
+       which makes a path from the reset pin to output pins, so that an access
+       in the first cycle after reset is taken. The file is 863 lines with its
+       address tables, above the 600-line guide, and is not split yet.
+     - none
+   * - Verible lint
+     - ``verible-verilog-lint`` is not run, because its rule for constant
+       names conflicts with the upper-case parameters of the house style. The
+       RTL is formatted with ``verible-verilog-format``.
+     - none
