@@ -137,6 +137,14 @@ module sgn_corr_cram
   // although their seq toggles cancel. A generation write forgets earlier
   // writes, so only updates written after an assign, arm or stop survive the
   // reinitialization, whenever the read-ahead falls.
+  logic [CH_PER_ENGINE-1:0] forget;
+
+  always_comb begin
+    for (int slot = 0; slot < CH_PER_ENGINE; slot++) begin
+      forget[slot] = i_cram_we.gen_we[slot] || (i_ra_start && (int'(i_ra_slot) == slot));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upd_written_r <= '0;
@@ -147,12 +155,12 @@ module sgn_corr_cram
       for (int slot = 0; slot < CH_PER_ENGINE; slot++) begin
         if (i_cram_we.upd_we[slot]) begin
           upd_written_r[slot] <= 1'b1;
-        end else if (i_cram_we.gen_we[slot] || (i_ra_start && (int'(i_ra_slot) == slot))) begin
+        end else if (forget[slot]) begin
           upd_written_r[slot] <= 1'b0;
         end
         if (i_cram_we.ofs_we[slot]) begin
           ofs_written_r[slot] <= 1'b1;
-        end else if (i_cram_we.gen_we[slot] || (i_ra_start && (int'(i_ra_slot) == slot))) begin
+        end else if (forget[slot]) begin
           ofs_written_r[slot] <= 1'b0;
         end
       end
