@@ -730,6 +730,248 @@ tag and flags of its last dump (flag bit 0 loop enabled, bits 2:1 mode, the
 others 0), all zero after reset. The C/N0 fields read as not valid until the
 lock monitor exists.
 
+Acquisition engine
+------------------
+
+The acquisition engine searches the L1/E1 band for one code at a time over a
+grid of code phases and Doppler bins. It resamples the conditioned L1 stream
+to about 4.096 MSa/s and records it in a ring of 65,536 samples. A job freezes
+the ring, correlates its newest ``K x N`` samples with the code replica through
+one FFT pipeline, sums ``K`` correlation surfaces of ``N`` lags non-coherently
+per bin, and reports the strongest peak in a result record. A job with a
+channel to arm also sends an ARM command to that channel at the code epoch it
+found. ``N`` is 4,096 or 16,384, and one sample is a quarter of a C/A chip.
+
+The arithmetic below is exact and defines every value of the correlation
+surfaces. ``>>>`` rounds toward minus infinity, products are exact, and
+``clamp(v, lo, hi)`` saturates. ``COS`` and ``SIN`` are the carrier tables of
+the engines (Carrier wipe-off and accumulation). ``bitrev(q)`` reverses the
+``log2(N)`` bits of q.
+
+Resampler
+~~~~~~~~~
+
+The resampler takes every conditioned L1 word that the block sequencer indexes,
+with its sample index n, its I and Q (``SMP_W`` bits) and its gap flags. Words
+that a later merge discards from the block buffer are included, because their
+index is exact. It keeps a carrier phase ``theta``, a resampling phase ``rho``
+(both 32 bits, wrapping) and two sums. A word with a gap or time-lost, the
+first word after reset and the first word after ``ACQ_CTRL.ENABLE`` is set
+restart it: the phases and sums are set to zero before the word is used.
+Then, for every word:
+
+::
+
+   c      = theta[31:28]
+   mi     = si * COS[c] + sq * SIN[c]
+   mq     = sq * COS[c] - si * SIN[c]
+   theta  = theta + ACQ_IF
+   sum_i  = sum_i + mi,  sum_q = sum_q + mq
+   {carry, rho} = rho + ACQ_RS_RATE          (33-bit sum)
+
+With ``carry`` set the word ends a resampled sample ``(Q(sum_i), Q(sum_q))``,
+and the sums return to zero. With shift ``s = ACQ_CTRL.RS_SHIFT``,
+``Q(v) = clamp((v + 2^(s-1)) >>> s, -7, 7)`` for s from 1 to 12, and
+``clamp(v, -7, 7)`` for s = 0. The sample's tag is the index n of the word
+that ended it and ``rho`` after the add. ``ACQ_RS_RATE`` must be at least
+2^28, so that a sample never sums more than 16 words. A restart word never
+ends a sample.
+
+The end of a resampled sample lies at ``t = n + 1 - rho * ACQ_RS_PERIOD /
+2^56`` in sample periods, where ``ACQ_RS_PERIOD`` is the length of a resampled
+sample in ``2^-24`` sample periods (``2^56 / ACQ_RS_RATE``, rounded by the
+host). The reset values give 4.096 MSa/s at 61.38 MSa/s.
+
+Capture ring
+~~~~~~~~~~~~
+
+The ring holds 65,536 resampled samples. It is either recording or frozen.
+It keeps the write pointer, the unbroken count ``u`` (0 to 65,536), the
+capture number (16 bits, wrapping) and the tag of the newest sample written.
+
+* While recording, every resampled sample is written at the write pointer,
+  the pointer advances and ``u`` increments, saturating at 65,536. A restart
+  of the resampler sets ``u`` to 0 and increments the capture number.
+* While frozen, resampled samples and restarts are ignored, so the frozen
+  contents stay unbroken.
+* Recording resumes only when a job ends and no other job waits (see Jobs).
+  Resuming sets ``u`` to 0 and increments the capture number, because the
+  frozen time is a break.
+* With ``ACQ_CTRL.ENABLE`` clear the ring records nothing and ``u`` is 0.
+  After reset the ring records with ``u`` = 0 and capture number 0.
+
+Every sample held in the ring belongs to the capture number in force when it
+was written, so the newest ``u`` samples are one unbroken capture.
+
+Jobs
+~~~~
+
+Jobs come from a host queue of eight entries and from the sequencer's narrow
+requests. A job is pushed by ``JOB_PUSH``, which copies the staging registers
+(``JOB_CODE`` to ``JOB_PER_AID``) into the queue, with K clamped to 1 to
+``65,536 / N`` and the bin count to 1 to 64. The tag of a job with a channel
+to arm is the channel's generation tag at the push. A push to a full queue is
+refused: nothing is queued, ``ACQ_PUSH_DROP`` increments, ``ACQ_STATUS.FULL``
+and the ``ACQ_FULL`` interrupt status are set, and the staging registers keep
+their values.
+
+A narrow request carries a channel, the channel's tag and a complete job. It
+sets the channel's bit in a 60-bit request map and replaces any request of that
+channel still waiting. A host command accepted for a channel clears its bit.
+When no job runs and ``ACQ_CTRL.ENABLE`` is set, the lowest requested channel
+is taken first, and the host queue otherwise. A narrow request whose tag
+differs from the channel's tag when it is taken is dropped, with no search and
+no record.
+
+Let ``L = K x N``. A job takes its data as follows:
+
+* If the ring is frozen and ``u >= L``, the job starts at once on the frozen
+  data, which have not changed since the previous job, and its record carries
+  ``REUSED``.
+* Otherwise, if the ring is frozen, recording resumes and the job waits.
+* A job waiting, or one that finds the ring recording, freezes the ring and
+  starts as soon as ``u >= L``. It carries ``WAITED`` if it had to wait for
+  samples.
+* A job pushed with ``reuse`` carries ``REUSE_REQ``. Without ``REUSED`` it was
+  run on fresh data as a normal job.
+
+The job's data are the L newest samples ``d_0`` (oldest) to ``d_(L-1)``, and
+every result carries the capture number. When the job ends, the ring stays
+frozen if a request or a queued job is waiting at that cycle, and recording
+resumes otherwise.
+
+Search arithmetic
+~~~~~~~~~~~~~~~~~
+
+Bin b (0 to ``nbins - 1``) has the Doppler ``f_b = center + (b -
+floor(nbins / 2)) * step`` and the wipe-off rate ``w_b = (f_b * ACQ_RS_PERIOD)
+>>> 24``, both taken modulo 2^32, with ``f_b`` signed and ``ACQ_RS_PERIOD``
+unsigned in the product.
+
+The code replica has N samples. Its chip index starts at 0 and its fraction
+``g`` (32 bits) at ``rate >> 1``. After each sample ``g = g + rate``, and a
+carry advances the chip index, which returns to 0 after ``len_m1``. The chip
+bits follow the code rules of the engines (LFSR pair with reload, or memory
+code), with both LFSRs loaded with ``init`` at chip 0 of every period; no
+secondary code is applied. Replica sample m is ``(+127, 0)`` for chip bit 0 and
+``(-127, 0)`` for chip bit 1, negated when ``boc`` is set and bit 31 of ``g``
+is set. ``rate`` is below 2^32.
+
+Forward frame k (0 to K-1) of bin b takes, for m = 0 to N-1 and ``j = k * N +
+m``, the sample ``d_j`` wiped by ``psi = (j * w_b) mod 2^32``: with
+``c = psi[31:28]``, the input is ``(di * COS[c] + dq * SIN[c], dq * COS[c] - di
+* SIN[c])``.
+
+The FFT below turns the replica into the code spectrum ``S``, stored as it
+leaves the pipeline, and each forward frame into ``X``. At output position q
+the product is
+
+::
+
+   pr = xr * sr + xi * si
+   pi = xi * sr - xr * si
+   yr = clamp((pr + r) >>> prod_shift, -32767, 32767)
+   yi = clamp((pi + r) >>> prod_shift, -32767, 32767)
+
+with ``r = 2^(prod_shift - 1)``, or 0 when ``prod_shift`` is 0. The inverse
+frame takes input ``(yr, -yi)`` of output position ``bitrev(m)`` as its input
+m, so its input runs in frequency order. Its output at position q is the
+correlation at lag ``bitrev(q)``, and its power is ``min((re^2 + im^2) >>
+pwr_shift, 2^24 - 1)``. The accumulator of each lag takes the power of frame
+0 and adds that of every later frame of the bin, saturating at 2^24 - 1.
+
+After the last frame of a bin, the lags of the code window ``[ws, ws + wl)``
+are searched, with ``ws = win_start mod N``, and ``wl = N - ws`` when
+``win_len`` is 0 and ``min(win_len, N - ws)`` otherwise. With A the
+accumulated surface and ``W = excl``:
+
+* the peak is the largest A of the window, at the lowest lag p that holds it;
+* the second peak is the largest A at the lags l of the window with ``|l -
+  p| > W``, or 0 when there are none (no wrap around the frame);
+* the noise sum and count are the sum and number of those same lags.
+
+The job's result is the bin with the largest peak (the lowest bin on ties).
+It is detected when ``peak * noise_cnt * 16 > th_noise * noise_sum`` and
+``peak * 256 > th_second * second``.
+
+FFT
+~~~
+
+Every transform is the radix-2^2 decimation in frequency below, on 16-bit
+components, for ``N = 4^M``. A block of length ``L > 1`` at positions ``o`` to
+``o + L - 1`` is processed in place, and then each of its four quarters as a
+block of length L/4, down to length 1. For n from 0 to L/4 - 1, with
+``a0..a3`` the values at ``o + n``, ``o + n + L/4``, ``o + n + L/2`` and ``o
++ n + 3L/4``:
+
+::
+
+   h(v)  = (v + 1) >>> 1                        per component
+   t0 = h(a0 + a2)    t2 = h(a0 - a2)
+   t1 = h(a1 + a3)    t3 = h(a1 - a3)
+   u0 = sat(t0 + t1)           u1 = sat(t0 - t1)
+   u2 = sat(t2 + mj(t3))       u3 = sat(t2 - mj(t3))
+
+where ``mj(x + jy) = y - jx`` (multiplication by -j, computed without
+overflow) and ``sat`` clamps each component to -32768..32767. ``u0..u3`` go to
+the same four positions, multiplied by the twiddles ``W^0``, ``W^(2n)``,
+``W^n`` and ``W^(3n)`` of ``W = exp(-2 pi j / L)``. A twiddle is ``wr = rint(2^14
+cos(2 pi e / L))``, ``wi = rint(-2^14 sin(2 pi e / L))``, and the product
+with ``u`` is
+
+::
+
+   re = sat((ur * wr - ui * wi + 2^13) >>> 14)
+   im = sat((ur * wi + ui * wr + 2^13) >>> 14)
+
+so ``W^0`` leaves a value unchanged. Output position q holds frequency
+``bitrev(q)`` scaled by ``2^-M``. A 4,096-point transform is the same
+computation with M = 6, which in the 16,384-point pipeline is its last six
+stages.
+
+Arm and result
+~~~~~~~~~~~~~~
+
+With ``(n_last, rho_last)`` the tag of the newest sample of the job's data
+and p and ``f`` the lag and Doppler of the best bin, the result gives the
+sample index of the code epoch that starts the replica at lag p of the first
+frame, in 48.16 fixed point, together with the code period at that Doppler:
+
+::
+
+   target = ((n_last + 1) << 16) - ((rho_last * ACQ_RS_PERIOD) >> 40)
+            - (((L - p) * ACQ_RS_PERIOD) >> 8)                 (mod 2^64)
+   period = period0 - ((f * per_aid) >>> 32)                  (mod 2^40)
+
+A job with ``arm_en`` set whose result is detected arms its channel through
+the sequencer port of the command arbiter with that target and period, the
+job's epoch and secondary index, carrier rate ``ACQ_IF + f``, code rate
+``code_rate0 + ((f * TLP_AID_L1) >>> 32)`` and no code offset. If the channel's
+tag differs from the job's tag when the result is ready, no arm is sent and the
+record carries ``STALE``. The arbiter discards the arm as well if the tag
+changes before it is written. ``per_aid`` is ``period0 * 2^32 / f_c`` with
+``f_c`` the carrier frequency in ``2^-32`` cycle per sample (for example
+156,724,663 for the 1 ms C/A code at 61.38 MSa/s).
+
+Every job that runs presents one acquisition record, and its words 0 to 7 also
+appear in ``ACQ_RESULT0`` to ``ACQ_RESULT15`` (sequence number zero). The job
+time in the record counts processing cycles from the push, or from the
+acceptance of the narrow request, to the cycle the record is presented.
+
+Timing
+~~~~~~
+
+A job first transforms the replica, then streams its frames through the one
+pipeline back to back in the order ``F0 F1 I0 F2 I1 ...`` over all bins, with
+the forward frames of the next bin following those of the current one. An
+inverse frame waits only until the bank of the reorder buffer that it reads is
+complete, which costs one pipeline depth before the first and the last inverse
+frame of a job, and the first inverse frame of a bin waits until the previous
+bin's window has been searched. A job therefore takes about ``(2 + 2 x nbins x
+K) x N`` cycles once its data are held. The C/A search of 21 bins with K = 10
+and N = 4,096 must finish in under 2,000,000 cycles from the push when the ring
+already holds 10 ms.
+
 Records
 -------
 
@@ -743,7 +985,7 @@ record starts with this header word:
      - field
    * - 7:0
      - type (``REC_CORR`` 0x01, ``REC_MEAS_HDR`` 0x02, ``REC_MEAS_CH`` 0x03,
-       ``REC_EVENT`` 0x10)
+       ``REC_ACQ`` 0x04, ``REC_EVENT`` 0x10)
    * - 15:8
      - length in 32-byte units
    * - 23:16
@@ -811,6 +1053,32 @@ Measurement channel record (2 units), header bits 63:48 the set number:
        0.25 dB-Hz, 32 C/N0 valid
    * - 5 to 7
      - zero
+
+Acquisition record (2 units), header bits 55:48 the job identifier and bits
+63:56 the flags (0 ``DETECTED``, 1 ``ARMED``, 2 ``REUSE_REQ``, 3 ``REUSED``,
+4 ``NARROW``, 5 ``STALE``, 6 ``WAITED``). The channel and tag are those of
+the job's arm, or 0xFF and 0 for a job without one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - contents
+   * - 1
+     - bits 23:0 peak, 47:24 second peak, 63:48 capture number
+   * - 2
+     - bits 37:0 noise sum, 53:38 noise count, 59:54 best bin, 60 N is
+       16,384
+   * - 3
+     - bits 13:0 peak lag, 20:16 K, 63:32 job time in cycles (saturating)
+   * - 4
+     - bits 47:0 index ``n_last`` of the newest sample of the data
+   * - 5
+     - bits 31:0 ``rho_last``, 63:32 Doppler ``f`` of the best bin
+   * - 6
+     - code epoch target, 48.16
+   * - 7
+     - bits 39:0 code period, 24.16
 
 Event record (1 unit):
 
@@ -922,6 +1190,12 @@ clear of the same bit in the same cycle leave the bit set.
    * - 7
      - ``AGC``
      - an AGC window closes
+   * - 8
+     - ``ACQ_DONE``
+     - an acquisition record is presented
+   * - 9
+     - ``ACQ_FULL``
+     - a job push is refused
 
 Registers
 ---------
@@ -1311,6 +1585,147 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - RO
      - 0
      - sets dropped because both banks were held (saturating)
+   * - 0x0C00
+     - ``ACQ_CTRL``
+     - RW
+     - 0x00000500
+     - 0 ``ENABLE`` (resampler, ring and jobs), 11:8 ``RS_SHIFT`` (0 to 12)
+   * - 0x0C04
+     - ``ACQ_IF``
+     - RW
+     - 0
+     - L1/E1 IF, signed carrier rate in 2^-32 cycle per sample
+   * - 0x0C08
+     - ``ACQ_RS_RATE``
+     - RW
+     - 0x11155667
+     - resampler rate, 2^-32 resampled sample per sample (at least 2^28)
+   * - 0x0C0C
+     - ``ACQ_RS_PERIOD``
+     - RW
+     - 0x0EFC4000
+     - resampled sample length in 2^-24 sample periods
+   * - 0x0C10
+     - ``ACQ_STATUS``
+     - RO/W1C
+     - 0
+     - 3:0 queued jobs, 4 ``BUSY`` (a job waits for samples or runs),
+       5 ``FROZEN``, 6 ``FULL`` (sticky, W1C, a push was refused),
+       31:16 capture number
+   * - 0x0C14
+     - ``ACQ_UNBROKEN``
+     - RO
+     - 0
+     - 16:0 unbroken count of the ring
+   * - 0x0C18
+     - ``ACQ_PUSH_DROP``
+     - RO
+     - 0
+     - pushes refused (saturating)
+   * - 0x0C1C
+     - ``ACQ_JOBS_DONE``
+     - RO
+     - 0
+     - acquisition records presented (wrapping)
+   * - 0x0C20
+     - ``ACQ_REQ_LO``
+     - RO
+     - 0
+     - waiting narrow requests, channels 31:0
+   * - 0x0C24
+     - ``ACQ_REQ_HI``
+     - RO
+     - 0
+     - 27:0 waiting narrow requests, channels 59:32
+   * - 0x0C40
+     - ``JOB_CODE``
+     - RW
+     - 0
+     - 0 source (0 LFSR, 1 memory), 1 BOC, 15:2 ``len_m1``, 26:16
+       ``mem_base``
+   * - 0x0C44, 0x0C4C
+     - ``JOB_LFSR1_A``, ``JOB_LFSR2_A``
+     - RW
+     - 0
+     - 15:0 taps, 31:16 initial state
+   * - 0x0C48, 0x0C50
+     - ``JOB_LFSR1_B``, ``JOB_LFSR2_B``
+     - RW
+     - 0
+     - 3:0 ``stages_m1``, 4 ``reload_en``, 21:8 ``reload_idx``
+   * - 0x0C54
+     - ``JOB_CODE_RATE``
+     - RW
+     - 0
+     - replica rate, 2^-32 chip per resampled sample (0x3FF00000 for C/A)
+   * - 0x0C58
+     - ``JOB_SHAPE``
+     - RW
+     - 0
+     - 7:0 job identifier, 8 ``reuse``, 9 N is 16,384, 14:10 K, 22:16
+       bin count, 28:24 ``excl`` (W)
+   * - 0x0C5C
+     - ``JOB_SCALE``
+     - RW
+     - 0
+     - 3:0 ``prod_shift``, 12:8 ``pwr_shift``
+   * - 0x0C60
+     - ``JOB_CENTER``
+     - RW
+     - 0
+     - centre Doppler, signed, 2^-32 cycle per sample
+   * - 0x0C64
+     - ``JOB_STEP``
+     - RW
+     - 0
+     - bin step, signed, 2^-32 cycle per sample
+   * - 0x0C68
+     - ``JOB_WINDOW``
+     - RW
+     - 0
+     - 13:0 ``win_start``, 30:16 ``win_len`` (0 for every lag)
+   * - 0x0C6C
+     - ``JOB_THRESH``
+     - RW
+     - 0
+     - 15:0 ``th_noise`` (2^-4), 31:16 ``th_second`` (2^-8)
+   * - 0x0C70
+     - ``JOB_ARM``
+     - RW
+     - 0
+     - 0 ``arm_en``, 7:1 secondary index, 13:8 channel, 31:16 epoch count
+   * - 0x0C74
+     - ``JOB_CODE_RATE0``
+     - RW
+     - 0
+     - code rate of the arm at zero Doppler, 2^-32 chip per sample
+   * - 0x0C78
+     - ``JOB_PERIOD0_LO``
+     - RW
+     - 0
+     - bits 31:0 of ``period0`` (24.16)
+   * - 0x0C7C
+     - ``JOB_PERIOD0_HI``
+     - RW
+     - 0
+     - 7:0 bits 39:32 of ``period0``
+   * - 0x0C80
+     - ``JOB_PER_AID``
+     - RW
+     - 0
+     - ``per_aid``
+   * - 0x0C84
+     - ``JOB_PUSH``
+     - C
+     - 0
+     - writing 1 to bit 0 pushes the staged job
+   * - 0x0CC0 + 4i
+     - ``ACQ_RESULT0`` to ``ACQ_RESULT15``
+     - RO
+     - 0
+     - word i/2 of the last acquisition record, bits 31:0 for even i and
+       63:32 for odd i
+
 
 Where requests meet
 -------------------
@@ -1370,3 +1785,30 @@ Where requests meet
    * - ``MEAS_CTRL.PERIODIC`` cleared while a periodic epoch is armed
      - The armed epoch is still marked and recorded, and its index advances.
        No further periodic epoch is armed.
+   * - ``JOB_PUSH`` with the job queue full
+     - The push is refused and counted in ``ACQ_PUSH_DROP``, ``ACQ_STATUS.FULL``
+       and the ``ACQ_FULL`` interrupt status are set, and the staging
+       registers keep their values.
+   * - job staging write while jobs are queued or running
+     - No effect on them, because the push copies the staging registers.
+   * - narrow request for a channel whose request still waits
+     - The new request replaces the old one.
+   * - narrow request and ``JOB_PUSH`` in the same cycle
+     - Both are taken. The narrow request runs first if both wait when the
+       engine is free.
+   * - host command and narrow request for one channel in the same cycle
+     - The command clears the channel's request bit, so the request is lost.
+   * - ASSIGN, ARM or STOP of a channel whose arming job runs
+     - The job's tag no longer matches, so no arm is sent and the record
+       carries ``STALE``.
+   * - ``ACQ_IF``, ``ACQ_RS_RATE``, ``ACQ_RS_PERIOD`` or ``RS_SHIFT`` written
+       while the ring records
+     - The new values apply from the next word. The host clears ``ENABLE``
+       first, so no capture mixes two settings.
+   * - code RAM host write while a job reads a memory code
+     - Acquisition reads take free cycles after host writes. A job may see the
+       old or the new word (the order is free).
+   * - reads of ``ACQ_RESULT0`` to ``ACQ_RESULT15`` while a job ends
+     - The registers change together when the record is presented, so a
+       sequence of reads may mix two results. ``ACQ_JOBS_DONE`` read before
+       and after shows it.

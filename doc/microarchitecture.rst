@@ -690,6 +690,58 @@ every read, and the bank is released as the last record (or the header, with
 no running channel) is loaded. Banks are allocated, filled and presented in
 mark order, so two one-bit pointers are enough.
 
+Acquisition engine
+------------------
+
+The acquisition engine sits beside the tracking path. It takes the
+conditioned L1 words at the block sequencer's word stage, records them
+resampled in its ring, and uses the command arbiter's sequencer port for the
+arm of a job and the record writer for its result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``sgn_acq``
+     - acquisition top, wiring only
+   * - ``sgn_acq_resampler``
+     - IF mix, integrate-and-dump resampler, requantizer
+   * - ``sgn_acq_capture``
+     - 65,536-sample ring, unbroken count, capture number
+   * - ``sgn_acq_codegen``
+     - replica at the resampled rate from the LFSR pair or the code RAM
+   * - ``sgn_fft_r22``
+     - radix-2^2 single-path delay-feedback FFT, 4,096 or 16,384 points
+   * - ``sgn_acq_xcorr``
+     - frame schedule, Doppler wipe-off, code spectrum, product, reorder banks
+   * - ``sgn_acq_accum``
+     - non-coherent accumulator and the window scan
+   * - ``sgn_acq_peak``
+     - streaming peak, second peak, noise, detection, best bin
+   * - ``sgn_acq_ctrl``
+     - job queue, narrow requests, ring control, arm, result record
+
+FFT
+~~~
+
+.. FFT SECTION
+
+Resampler, ring and replica
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. FRONT SECTION
+
+Frame schedule, accumulator and peak
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. BACK SECTION
+
+Jobs and results
+~~~~~~~~~~~~~~~~
+
+.. CONTROL SECTION
+
 Memories
 --------
 
