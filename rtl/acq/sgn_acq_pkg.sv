@@ -74,7 +74,7 @@ package sgn_acq_pkg;
     logic [JOB_ID_W-1:0] id;
     logic narrow;  // from the sequencer's request bitmap
     logic reuse;
-    logic large;  // 16,384 points, else 4,096
+    logic size_16k;  // 16,384 points, else 4,096
     logic [K_W-1:0] k;
     logic [NBINS_W-1:0] nbins;
     logic signed [RATE_W-1:0] center;
