@@ -906,13 +906,14 @@ block of length L/4, down to length 1. For n from 0 to L/4 - 1, with
 
 ::
 
-   h(v)  = (v + 1) >>> 1                        per component
+   h(v)  = (v + v[1]) >>> 1                     per component
    t0 = h(a0 + a2)    t2 = h(a0 - a2)
    t1 = h(a1 + a3)    t3 = h(a1 - a3)
    u0 = sat(t0 + t1)           u1 = sat(t0 - t1)
    u2 = sat(t2 + mj(t3))       u3 = sat(t2 - mj(t3))
 
-where ``mj(x + jy) = y - jx`` (multiplication by -j, computed without
+where ``v[1]`` is bit 1 of the two's complement v, so a half rounds to the even
+neighbour and the halving has no bias, ``mj(x + jy) = y - jx`` (multiplication by -j, computed without
 overflow) and ``sat`` clamps each component to -32768..32767. ``u0..u3`` go to
 the same four positions, multiplied by the twiddles ``W^0``, ``W^(2n)``,
 ``W^n`` and ``W^(3n)`` of ``W = exp(-2 pi j / L)``. A twiddle is ``wr = rint(2^14
