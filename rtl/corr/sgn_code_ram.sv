@@ -10,7 +10,12 @@ module sgn_code_ram
     input  logic                                     i_code_we,
     input  logic [    CODE_AW-1:0]                   i_code_addr,
     input  logic [    CODE_DW-1:0]                   i_code_wdata,
-    output logic                                     o_code_wready
+    output logic                                     o_code_wready,
+    input  logic                                     i_acq_rd,
+    input  logic [    CODE_AW-1:0]                   i_acq_addr,
+    output logic                                     o_acq_ready,
+    output logic                                     o_acq_valid,
+    output logic [    CODE_DW-1:0]                   o_acq_data
 );
 
   localparam int NUM_READS = 2 * NUM_ENGINES;
@@ -58,14 +63,41 @@ module sgn_code_ram
   end
 
   // RAM PORT
+  // The acquisition read takes a cycle that neither an engine read nor a
+  // host write uses. An engine takes its word in the cycle after its own
+  // read, so an acquisition word on the shared read data never reaches it.
   logic take_write;
+  logic take_acq;
+  logic acq_valid_r;
   logic ram_en;
   logic [CODE_AW-1:0] ram_addr;
 
   assign o_code_wready = wready_r;
   assign take_write = i_code_we && wready_r;
-  assign ram_en = read_active || take_write;
-  assign ram_addr = read_active ? read_addr : i_code_addr;
+  assign o_acq_ready = wready_r && !i_code_we;
+  assign take_acq = i_acq_rd && o_acq_ready;
+  assign ram_en = read_active || take_write || take_acq;
+
+  always_comb begin
+    if (read_active) begin
+      ram_addr = read_addr;
+    end else if (i_code_we) begin
+      ram_addr = i_code_addr;
+    end else begin
+      ram_addr = i_acq_addr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acq_valid_r <= 1'b0;
+    end else begin
+      acq_valid_r <= take_acq;
+    end
+  end
+
+  assign o_acq_valid = acq_valid_r;
+  assign o_acq_data  = o_rd_data;
 
   sgn_ram_sp #(
       .DEPTH(CODE_DEPTH),
@@ -97,6 +129,10 @@ module sgn_code_ram
   a_slot_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ra_start |-> !(|history_r))
   else $error("sgn_code_ram read-ahead pulse inside the previous read window");
+
+  a_acq_read_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_acq |-> !read_active && !take_write)
+  else $error("sgn_code_ram acquisition read in an engine read or host write cycle");
 
   a_write_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_code_we && !o_code_wready |=>

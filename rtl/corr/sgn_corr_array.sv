@@ -24,6 +24,11 @@ module sgn_corr_array
     input  logic      [    CODE_AW-1:0] i_code_addr,
     input  logic      [    CODE_DW-1:0] i_code_wdata,
     output logic                        o_code_wready,
+    input  logic                        i_acq_rd,
+    input  logic      [    CODE_AW-1:0] i_acq_addr,
+    output logic                        o_acq_ready,
+    output logic                        o_acq_valid,
+    output logic      [    CODE_DW-1:0] o_acq_data,
     output logic      [NUM_ENGINES-1:0] o_dump_valid,
     output dump_t     [NUM_ENGINES-1:0] o_dump,
     input  logic      [NUM_ENGINES-1:0] i_dump_pop,
@@ -114,7 +119,12 @@ module sgn_corr_array
       .i_code_we    (i_code_we),
       .i_code_addr  (i_code_addr),
       .i_code_wdata (i_code_wdata),
-      .o_code_wready(o_code_wready)
+      .o_code_wready(o_code_wready),
+      .i_acq_rd     (i_acq_rd),
+      .i_acq_addr   (i_acq_addr),
+      .o_acq_ready  (o_acq_ready),
+      .o_acq_valid  (o_acq_valid),
+      .o_acq_data   (o_acq_data)
   );
 
   // ENGINES
