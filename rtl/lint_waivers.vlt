@@ -5,3 +5,4 @@
 // one build does not reference (RESP_EXOKAY, CDC_AW) is still part of the
 // shared definitions.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sgn_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/acq/sgn_acq_pkg.sv"

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
-"""Compare sw/sgn_regs.h with the register map package and the shared package."""
+"""Compare sw/sgn_regs.h with the register map package and the shared packages."""
 
+import ast
+import math
 import re
 import shutil
 import subprocess
@@ -11,6 +13,24 @@ ROOT = Path(__file__).resolve().parent.parent
 HEADER = ROOT / "sw" / "sgn_regs.h"
 REGS_RTL = ROOT / "rtl" / "host" / "sgn_regs_pkg.sv"
 PKG_RTL = ROOT / "rtl" / "pkg" / "sgn_pkg.sv"
+ACQ_PKG_RTL = ROOT / "rtl" / "acq" / "sgn_acq_pkg.sv"
+
+# Registers whose fields the header gives one macro each. Two registers of
+# the same layout (JOB_LFSR1_A and JOB_LFSR2_A) share one group.
+FIELD_GROUPS = {
+    "ACQ_CTRL": ["ACQ_CTRL"],
+    "ACQ_STATUS": [],
+    "ACQ_UNBROKEN": [],
+    "JOB_CODE": ["JOB_CODE"],
+    "JOB_LFSR_A": ["JOB_LFSR1_A", "JOB_LFSR2_A"],
+    "JOB_LFSR_B": ["JOB_LFSR1_B", "JOB_LFSR2_B"],
+    "JOB_SHAPE": ["JOB_SHAPE"],
+    "JOB_SCALE": ["JOB_SCALE"],
+    "JOB_WINDOW": ["JOB_WINDOW"],
+    "JOB_THRESH": ["JOB_THRESH"],
+    "JOB_ARM": ["JOB_ARM"],
+    "JOB_PUSH": [],
+}
 
 passed = 0
 failed = 0
@@ -41,6 +61,32 @@ def c_number(text):
     return int(text.rstrip("uUlL"), 0)
 
 
+def evaluate(expression, values):
+    """Value of a constant expression of integers, known names and $clog2."""
+    tree = ast.parse(expression.strip().replace("$clog2", "clog2"), mode="eval")
+
+    def walk(node):
+        if isinstance(node, ast.Expression):
+            return walk(node.body)
+        if isinstance(node, ast.Constant) and isinstance(node.value, int):
+            return node.value
+        if isinstance(node, ast.Name) and node.id in values:
+            return values[node.id]
+        if isinstance(node, ast.BinOp):
+            left, right = walk(node.left), walk(node.right)
+            ops = {ast.Add: lambda a, b: a + b, ast.Sub: lambda a, b: a - b,
+                   ast.Mult: lambda a, b: a * b, ast.Div: lambda a, b: a // b,
+                   ast.Pow: lambda a, b: a ** b}
+            if type(node.op) in ops:
+                return ops[type(node.op)](left, right)
+        if (isinstance(node, ast.Call) and isinstance(node.func, ast.Name)
+                and node.func.id == "clog2" and len(node.args) == 1):
+            return max(0, math.ceil(math.log2(walk(node.args[0]))))
+        raise ValueError(f"cannot evaluate {expression!r}")
+
+    return walk(tree)
+
+
 def header_defines(text):
     defines = {}
     for match in re.finditer(r"^#define\s+(SGN_\w+)\s+(0x[0-9A-Fa-f]+u|\d+u|\(1u << \d+\))\s*$",
@@ -49,23 +95,116 @@ def header_defines(text):
     return defines
 
 
-def package_values(text):
-    values = {}
+def package_values(text, known=None):
+    values = dict(known or {})
     for match in re.finditer(r"localparam\s+(?:int|logic\s*\[[^\]]*\])\s+(\w+)\s*=\s*([^;]+);",
                              text):
         expression = match.group(2).strip()
         try:
             values[match.group(1)] = sv_number(expression)
         except ValueError:
-            # Products and sums of earlier integer parameters.
-            terms = re.split(r"\s*([*+])\s*", expression)
-            if all(t in "*+" or t in values or t.isdigit() for t in terms):
-                values[match.group(1)] = eval(" ".join(
-                    t if t in "*+" or t.isdigit() else str(values[t]) for t in terms))
+            # Expressions of earlier integer parameters
+            try:
+                values[match.group(1)] = evaluate(expression, values)
+            except (ValueError, SyntaxError, ZeroDivisionError):
+                pass
     for match in re.finditer(r"^\s*(\w+)\s*=\s*(\d*'[hdb][0-9a-fA-F_]+|\d+)\s*,?\s*$", text,
                              re.M):
         values[match.group(1)] = sv_number(match.group(2))
     return values
+
+
+# A field macro of the header as (mask, shift) of the register word: a bit
+# (1u << n), an insert ((uint32_t)(x) & M) << S or an extract
+# ((uint32_t)(v) >> S) & M, without the shift when it is zero.
+FIELD_FORMS = [
+    (re.compile(r"\(1u << (\d+)\)"), lambda m: (1, int(m.group(1)))),
+    (re.compile(r"\(\(\(uint32_t\)\((\w+)\) & (0x[0-9A-Fa-f]+)u\) << (\d+)\)"),
+     lambda m: (int(m.group(2), 16), int(m.group(3)))),
+    (re.compile(r"\(\(uint32_t\)\((\w+)\) & (0x[0-9A-Fa-f]+)u\)"),
+     lambda m: (int(m.group(2), 16), 0)),
+    (re.compile(r"\(\(\(uint32_t\)\((\w+)\) >> (\d+)\) & (0x[0-9A-Fa-f]+)u\)"),
+     lambda m: (int(m.group(3), 16), int(m.group(2)))),
+]
+
+
+def header_field(body):
+    for pattern, value in FIELD_FORMS:
+        match = pattern.fullmatch(body.strip())
+        if match:
+            return value(match)
+    return None
+
+
+def check_fields(header_text, regs_text, values, rw_masks):
+    """Field macros of the acquisition registers against the RTL positions."""
+    rtl_ints = {m.group(1): evaluate(m.group(2), values) for m in re.finditer(
+        r"localparam\s+int\s+((?:ACQ|JOB)_\w+)\s*=\s*([^;]+);", regs_text)}
+    macros = {}
+    for match in re.finditer(r"^#define\s+SGN_(\w+?)(\(\w+\))?[ \t]+(.+?)\s*$", header_text, re.M):
+        macros[match.group(1)] = (match.group(2) is not None, match.group(3))
+
+    for group, registers in FIELD_GROUPS.items():
+        rtl_fields = {}
+        for name, value in rtl_ints.items():
+            if not name.startswith(group + "_"):
+                continue
+            field = name[len(group) + 1:]
+            if field.endswith("_LSB"):
+                base = field[:-len("_LSB")]
+                width = rtl_ints.get(f"{group}_{base}_W")
+                check(width is not None, f"{name} has no {group}_{base}_W in sgn_regs_pkg.sv")
+                if width is not None:
+                    rtl_fields[base] = ((1 << width) - 1, value)
+            elif field.endswith("_W"):
+                check(f"{name[:-2]}_LSB" in rtl_ints, f"{name} has no {name[:-2]}_LSB")
+            else:
+                rtl_fields[field] = (1, value)
+        hdr_fields = {}
+        for name, (function_like, body) in macros.items():
+            if not name.startswith(group + "_") or name.endswith("_RESET"):
+                continue
+            # Another group with a longer name owns it (ACQ_STATUS is not ACQ_CTRL).
+            if any(other != group and other.startswith(group + "_") and name.startswith(other + "_")
+                   for other in FIELD_GROUPS):
+                continue
+            parsed = header_field(body)
+            check(parsed is not None or not function_like,
+                  f"SGN_{name}: field macro not in a form this check reads: {body}")
+            if parsed is not None:
+                hdr_fields[name[len(group) + 1:]] = parsed
+        check(len(rtl_fields) > 0, f"no field of {group} in sgn_regs_pkg.sv")
+        check(len(hdr_fields) > 0, f"no field of {group} in the header")
+        for field in sorted(set(rtl_fields) | set(hdr_fields)):
+            check(field in rtl_fields, f"SGN_{group}_{field} has no field in sgn_regs_pkg.sv")
+            check(field in hdr_fields, f"{group}_{field} has no SGN_{group}_{field} in the header")
+            if field in rtl_fields and field in hdr_fields:
+                mask, shift = rtl_fields[field]
+                check(hdr_fields[field] == (mask, shift),
+                      f"SGN_{group}_{field}: header mask {hdr_fields[field][0]:#x} shift "
+                      f"{hdr_fields[field][1]}, RTL mask {mask:#x} shift {shift}")
+        # The writable bits of a read-write register are exactly its fields.
+        union = 0
+        for mask, shift in hdr_fields.values():
+            union |= mask << shift
+        for register in registers:
+            check(register in rw_masks, f"{register} is not a read-write register in the RTL")
+            if register in rw_masks:
+                check(rw_masks[register] == union,
+                      f"{register}: RTL write mask {rw_masks[register]:#010x}, header fields "
+                      f"{union:#010x}")
+
+
+def rw_mask_table(regs_text):
+    addr_list = re.search(r"RW_ADDR\[NUM_RW\]\s*=\s*'\{([^}]*)\}", regs_text)
+    mask_list = re.search(r"RW_MASK\[NUM_RW\]\s*=\s*'\{([^}]*)\}", regs_text)
+    check(addr_list is not None and mask_list is not None, "RW_ADDR or RW_MASK not found")
+    if addr_list is None or mask_list is None:
+        return {}
+    names = [n.strip()[len("ADDR_"):] for n in addr_list.group(1).split(",")]
+    masks = [sv_number(m) for m in mask_list.group(1).split(",")]
+    check(len(names) == len(masks), f"{len(names)} RW_ADDR entries, {len(masks)} RW_MASK entries")
+    return dict(zip(names, masks))
 
 
 def main():
@@ -74,6 +213,8 @@ def main():
     pkg_text = PKG_RTL.read_text()
     header = header_defines(header_text)
     pkg = package_values(pkg_text)
+    acq = package_values(ACQ_PKG_RTL.read_text(), pkg)
+    regs = package_values(regs_text, acq)
 
     # REGISTER ADDRESSES
     rtl_addr = {
@@ -131,15 +272,29 @@ def main():
     for name in pkg:
         if name.startswith("IRQ_") and name != "IRQ_W":
             pairs.append((name, f"SGN_{name}"))
+    pairs += [("REC_ACQ", "SGN_REC_ACQ"), ("ACQ_REC_UNITS", "SGN_ACQ_REC_UNITS"),
+              ("RS_RATE_RESET", "SGN_ACQ_RS_RATE_RESET"),
+              ("RS_PERIOD_RESET", "SGN_ACQ_RS_PERIOD_RESET"),
+              ("ACQ_CTRL_RESET", "SGN_ACQ_CTRL_RESET"),
+              ("ACQ_RESULT_REGS", "SGN_ACQ_RESULT_REGS")]
+    acq_flags = [name for name in acq if name.startswith("ACQ_FLAG_")]
+    check(len(acq_flags) > 0, "no ACQ_FLAG_ localparam found in sgn_acq_pkg.sv")
+    pairs += [(name, f"SGN_{name}") for name in acq_flags]
+    for name in header:
+        if name.startswith("SGN_ACQ_FLAG_"):
+            check(name[len("SGN_"):] in acq, f"{name} has no {name[len('SGN_'):]} in sgn_acq_pkg.sv")
     for pkg_name, hdr_name in pairs:
-        check(pkg_name in pkg, f"{pkg_name} not found in sgn_pkg.sv")
+        check(pkg_name in regs, f"{pkg_name} not found in the packages")
         check(hdr_name in header, f"{hdr_name} not found in the header")
-        if pkg_name in pkg and hdr_name in header:
-            expect = pkg[pkg_name]
-            if pkg_name.startswith("IRQ_"):
+        if pkg_name in regs and hdr_name in header:
+            expect = regs[pkg_name]
+            if pkg_name.startswith("IRQ_") or pkg_name.startswith("ACQ_FLAG_"):
                 expect = 1 << expect
             check(expect == header[hdr_name],
                   f"{hdr_name} is {header[hdr_name]:#x}, package gives {expect:#x}")
+
+    # ACQUISITION REGISTER FIELDS
+    check_fields(header_text, regs_text, regs, rw_mask_table(regs_text))
 
     # DUMP FLAG POSITIONS
     match = re.search(r"typedef struct packed \{([^{}]*)\}\s*dump_flags_t;", pkg_text)

@@ -96,9 +96,40 @@
 #define SGN_REG_MEAS_CMD        0x0A10u
 #define SGN_REG_MEAS_STATUS     0x0A14u
 #define SGN_REG_MEAS_OVERRUN    0x0A18u
+#define SGN_REG_ACQ_CTRL        0x0C00u
+#define SGN_REG_ACQ_IF          0x0C04u
+#define SGN_REG_ACQ_RS_RATE     0x0C08u
+#define SGN_REG_ACQ_RS_PERIOD   0x0C0Cu
+#define SGN_REG_ACQ_STATUS      0x0C10u
+#define SGN_REG_ACQ_UNBROKEN    0x0C14u
+#define SGN_REG_ACQ_PUSH_DROP   0x0C18u
+#define SGN_REG_ACQ_JOBS_DONE   0x0C1Cu
+#define SGN_REG_ACQ_REQ_LO      0x0C20u
+#define SGN_REG_ACQ_REQ_HI      0x0C24u
+#define SGN_REG_JOB_CODE        0x0C40u
+#define SGN_REG_JOB_LFSR1_A     0x0C44u
+#define SGN_REG_JOB_LFSR1_B     0x0C48u
+#define SGN_REG_JOB_LFSR2_A     0x0C4Cu
+#define SGN_REG_JOB_LFSR2_B     0x0C50u
+#define SGN_REG_JOB_CODE_RATE   0x0C54u
+#define SGN_REG_JOB_SHAPE       0x0C58u
+#define SGN_REG_JOB_SCALE       0x0C5Cu
+#define SGN_REG_JOB_CENTER      0x0C60u
+#define SGN_REG_JOB_STEP        0x0C64u
+#define SGN_REG_JOB_WINDOW      0x0C68u
+#define SGN_REG_JOB_THRESH      0x0C6Cu
+#define SGN_REG_JOB_ARM         0x0C70u
+#define SGN_REG_JOB_CODE_RATE0  0x0C74u
+#define SGN_REG_JOB_PERIOD0_LO  0x0C78u
+#define SGN_REG_JOB_PERIOD0_HI  0x0C7Cu
+#define SGN_REG_JOB_PER_AID     0x0C80u
+#define SGN_REG_JOB_PUSH        0x0C84u
+#define SGN_REG_ACQ_RESULT0     0x0CC0u
 
 #define SGN_NUM_CHANNELS 60u
 #define SGN_CH_STATE(ch) (SGN_REG_CH_STATE + 4u * (uint32_t)(ch))
+#define SGN_ACQ_RESULT_REGS 16u
+#define SGN_ACQ_RESULT(i) (SGN_REG_ACQ_RESULT0 + 4u * (uint32_t)(i))
 
 /* IDENTIFICATION */
 #define SGN_ID_VALUE      0x53474E31u
@@ -118,6 +149,8 @@
 #define SGN_IRQ_DUMP_LOST (1u << 5)
 #define SGN_IRQ_STALL     (1u << 6)
 #define SGN_IRQ_AGC       (1u << 7)
+#define SGN_IRQ_ACQ_DONE  (1u << 8)
+#define SGN_IRQ_ACQ_FULL  (1u << 9)
 
 /* SAMPLE INTERFACE FIELDS */
 #define SGN_DC_CTRL_L1_EN       (1u << 0)
@@ -185,6 +218,46 @@
 #define SGN_MEAS_STATUS_PERIODIC_ARMED   (1u << 1)
 #define SGN_MEAS_STATUS_SET(v)           (((uint32_t)(v) >> 16) & 0xFFFFu)
 
+/* ACQUISITION FIELDS */
+#define SGN_ACQ_CTRL_RESET            0x00000500u
+#define SGN_ACQ_RS_RATE_RESET         0x11155667u
+#define SGN_ACQ_RS_PERIOD_RESET       0x0EFC4000u
+#define SGN_ACQ_CTRL_ENABLE           (1u << 0)
+#define SGN_ACQ_CTRL_RS_SHIFT(s)      (((uint32_t)(s) & 0xFu) << 8)
+#define SGN_ACQ_STATUS_QUEUED(v)      ((uint32_t)(v) & 0xFu)
+#define SGN_ACQ_STATUS_BUSY           (1u << 4)
+#define SGN_ACQ_STATUS_FROZEN         (1u << 5)
+#define SGN_ACQ_STATUS_FULL           (1u << 6)
+#define SGN_ACQ_STATUS_CAP_NUM(v)     (((uint32_t)(v) >> 16) & 0xFFFFu)
+#define SGN_ACQ_UNBROKEN_COUNT(v)     ((uint32_t)(v) & 0x1FFFFu)
+
+#define SGN_JOB_CODE_SRC_MEM          (1u << 0)
+#define SGN_JOB_CODE_BOC              (1u << 1)
+#define SGN_JOB_CODE_LEN_M1(n)        (((uint32_t)(n) & 0x3FFFu) << 2)
+#define SGN_JOB_CODE_MEM_BASE(a)      (((uint32_t)(a) & 0x7FFu) << 16)
+#define SGN_JOB_LFSR_A_TAPS(t)        ((uint32_t)(t) & 0xFFFFu)
+#define SGN_JOB_LFSR_A_INIT(i)        (((uint32_t)(i) & 0xFFFFu) << 16)
+#define SGN_JOB_LFSR_B_STAGES_M1(n)   ((uint32_t)(n) & 0xFu)
+#define SGN_JOB_LFSR_B_RELOAD_EN      (1u << 4)
+#define SGN_JOB_LFSR_B_RELOAD_IDX(i)  (((uint32_t)(i) & 0x3FFFu) << 8)
+#define SGN_JOB_SHAPE_ID(id)          ((uint32_t)(id) & 0xFFu)
+#define SGN_JOB_SHAPE_REUSE           (1u << 8)
+#define SGN_JOB_SHAPE_SIZE_16K        (1u << 9)
+#define SGN_JOB_SHAPE_K(k)            (((uint32_t)(k) & 0x1Fu) << 10)
+#define SGN_JOB_SHAPE_NBINS(n)        (((uint32_t)(n) & 0x7Fu) << 16)
+#define SGN_JOB_SHAPE_EXCL(w)         (((uint32_t)(w) & 0x1Fu) << 24)
+#define SGN_JOB_SCALE_PROD_SHIFT(s)   ((uint32_t)(s) & 0xFu)
+#define SGN_JOB_SCALE_PWR_SHIFT(s)    (((uint32_t)(s) & 0x1Fu) << 8)
+#define SGN_JOB_WINDOW_START(l)       ((uint32_t)(l) & 0x3FFFu)
+#define SGN_JOB_WINDOW_LEN(n)         (((uint32_t)(n) & 0x7FFFu) << 16)
+#define SGN_JOB_THRESH_NOISE(t)       ((uint32_t)(t) & 0xFFFFu)
+#define SGN_JOB_THRESH_SECOND(t)      (((uint32_t)(t) & 0xFFFFu) << 16)
+#define SGN_JOB_ARM_EN                (1u << 0)
+#define SGN_JOB_ARM_SEC_IDX(s)        (((uint32_t)(s) & 0x7Fu) << 1)
+#define SGN_JOB_ARM_CH(c)             (((uint32_t)(c) & 0x3Fu) << 8)
+#define SGN_JOB_ARM_EPOCH(e)          (((uint32_t)(e) & 0xFFFFu) << 16)
+#define SGN_JOB_PUSH_GO               (1u << 0)
+
 /* DMA FIELDS */
 #define SGN_DMA_CTRL_ENABLE       (1u << 0)
 #define SGN_DMA_CTRL_EVENT_EN     (1u << 1)
@@ -197,12 +270,14 @@
 #define SGN_REC_CORR       0x01u
 #define SGN_REC_MEAS_HDR   0x02u
 #define SGN_REC_MEAS_CH    0x03u
+#define SGN_REC_ACQ        0x04u
 #define SGN_REC_EVENT      0x10u
 #define SGN_REC_NO_CHANNEL 0xFFu
 #define SGN_CORR_REC_UNITS  2u
 #define SGN_EVENT_REC_UNITS 1u
 #define SGN_MEAS_HDR_REC_UNITS 1u
 #define SGN_MEAS_CH_REC_UNITS  2u
+#define SGN_ACQ_REC_UNITS      2u
 
 #define SGN_EV_GAP       0x01u
 #define SGN_EV_TIME_LOST 0x02u
@@ -221,6 +296,14 @@
 #define SGN_FLAG_SLEWED    (1u << 4)
 #define SGN_FLAG_FIRST     (1u << 5)
 #define SGN_FLAG_DUMP_LOST (1u << 6)
+
+#define SGN_ACQ_FLAG_DETECTED  (1u << 0)
+#define SGN_ACQ_FLAG_ARMED     (1u << 1)
+#define SGN_ACQ_FLAG_REUSE_REQ (1u << 2)
+#define SGN_ACQ_FLAG_REUSED    (1u << 3)
+#define SGN_ACQ_FLAG_NARROW    (1u << 4)
+#define SGN_ACQ_FLAG_STALE     (1u << 5)
+#define SGN_ACQ_FLAG_WAITED    (1u << 6)
 
 #define SGN_TAP_VE 0u
 #define SGN_TAP_E  1u
@@ -254,6 +337,35 @@ struct sgn_rec_corr {
   uint64_t acc[SGN_NUM_TAPS]; /* I in 31:0, Q in 63:32 */
 };
 
+/* Acquisition record, header word then words 1 to 7 */
+#define SGN_ACQ_REC_JOB_ID(w)     ((uint32_t)(((w) >> 48) & 0xFFu))
+#define SGN_ACQ_REC_FLAGS(w)      ((uint32_t)(((w) >> 56) & 0xFFu))
+#define SGN_ACQ_REC_PEAK(w)       ((uint32_t)((w) & 0xFFFFFFu))
+#define SGN_ACQ_REC_SECOND(w)     ((uint32_t)(((w) >> 24) & 0xFFFFFFu))
+#define SGN_ACQ_REC_CAP_NUM(w)    ((uint32_t)(((w) >> 48) & 0xFFFFu))
+#define SGN_ACQ_REC_NOISE_SUM(w)  ((uint64_t)(w) & 0x3FFFFFFFFFull)
+#define SGN_ACQ_REC_NOISE_CNT(w)  ((uint32_t)(((w) >> 38) & 0xFFFFu))
+#define SGN_ACQ_REC_BEST_BIN(w)   ((uint32_t)(((w) >> 54) & 0x3Fu))
+#define SGN_ACQ_REC_SIZE_16K(w)   ((uint32_t)(((w) >> 60) & 0x1u))
+#define SGN_ACQ_REC_LAG(w)        ((uint32_t)((w) & 0x3FFFu))
+#define SGN_ACQ_REC_K(w)          ((uint32_t)(((w) >> 16) & 0x1Fu))
+#define SGN_ACQ_REC_JOB_TIME(w)   ((uint32_t)((w) >> 32))
+#define SGN_ACQ_REC_N_LAST(w)     ((uint64_t)(w) & 0xFFFFFFFFFFFFull)
+#define SGN_ACQ_REC_RHO_LAST(w)   ((uint32_t)((w) & 0xFFFFFFFFu))
+#define SGN_ACQ_REC_DOPPLER(w)    ((int32_t)(uint32_t)((w) >> 32))
+#define SGN_ACQ_REC_PERIOD(w)     ((uint64_t)(w) & 0xFFFFFFFFFFull)
+
+struct sgn_rec_acq {
+  uint64_t hdr;
+  uint64_t peaks;        /* peak 23:0, second peak 47:24, capture number 63:48 */
+  uint64_t noise;        /* noise sum 37:0, count 53:38, best bin 59:54, N is 16,384 in 60 */
+  uint64_t lag_k_time;   /* peak lag 13:0, K 20:16, job time 63:32 */
+  uint64_t n_last;       /* index of the newest sample 47:0 */
+  uint64_t rho_doppler;  /* rho_last 31:0, Doppler 63:32 */
+  uint64_t target;       /* code epoch target, 48.16 */
+  uint64_t period;       /* code period 39:0, 24.16 */
+};
+
 struct sgn_rec_event {
   uint64_t hdr;
   uint64_t index;
@@ -265,5 +377,7 @@ _Static_assert(sizeof(struct sgn_rec_corr) == SGN_CORR_REC_UNITS * SGN_REC_UNIT_
                "correlator record size");
 _Static_assert(sizeof(struct sgn_rec_event) == SGN_EVENT_REC_UNITS * SGN_REC_UNIT_BYTES,
                "event record size");
+_Static_assert(sizeof(struct sgn_rec_acq) == SGN_ACQ_REC_UNITS * SGN_REC_UNIT_BYTES,
+               "acquisition record size");
 
 #endif

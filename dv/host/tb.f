@@ -1,5 +1,6 @@
 --timescale 1ps/1ps
 rtl/pkg/sgn_pkg.sv
+rtl/acq/sgn_acq_pkg.sv
 dv/tb/sgn_tb_pkg.sv
 -y rtl/common
 -f dv/macros/macros.f

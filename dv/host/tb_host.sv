@@ -1,6 +1,7 @@
 // Self-checking testbench of the register block and the record writer.
 module tb_host;
   import sgn_pkg::*;
+  import sgn_acq_pkg::*;
   import sgn_tb_pkg::*;
 
   timeunit 1ps; timeprecision 1ps;
@@ -12,7 +13,8 @@ module tb_host;
   localparam int SRC_SEQ = 1;
   localparam int SRC_COL = 2;
   localparam int SRC_MEAS = 3;
-  localparam int NUM_SRC = 4;
+  localparam int SRC_ACQ = 4;
+  localparam int NUM_SRC = 5;
 
   // LOOP AND MEASUREMENT REGISTERS
   localparam logic [15:0] REG_LOOP_CTRL = 16'h0490;
@@ -31,6 +33,47 @@ module tb_host;
   localparam logic [15:0] REG_MEAS_STATUS = 16'h0A14;
   localparam logic [15:0] REG_MEAS_OVERRUN = 16'h0A18;
   localparam int NUM_COEFS = 7;
+
+  // ACQUISITION REGISTERS AND INTERRUPTS
+  localparam logic [15:0] REG_ACQ_CTRL = 16'h0C00;
+  localparam logic [15:0] REG_ACQ_IF = 16'h0C04;
+  localparam logic [15:0] REG_ACQ_RS_RATE = 16'h0C08;
+  localparam logic [15:0] REG_ACQ_RS_PERIOD = 16'h0C0C;
+  localparam logic [15:0] REG_ACQ_STATUS = 16'h0C10;
+  localparam logic [15:0] REG_ACQ_UNBROKEN = 16'h0C14;
+  localparam logic [15:0] REG_ACQ_PUSH_DROP = 16'h0C18;
+  localparam logic [15:0] REG_ACQ_JOBS_DONE = 16'h0C1C;
+  localparam logic [15:0] REG_ACQ_REQ_LO = 16'h0C20;
+  localparam logic [15:0] REG_ACQ_REQ_HI = 16'h0C24;
+  localparam logic [15:0] REG_JOB_CODE = 16'h0C40;
+  localparam logic [15:0] REG_JOB_LFSR1_A = 16'h0C44;
+  localparam logic [15:0] REG_JOB_LFSR1_B = 16'h0C48;
+  localparam logic [15:0] REG_JOB_LFSR2_A = 16'h0C4C;
+  localparam logic [15:0] REG_JOB_LFSR2_B = 16'h0C50;
+  localparam logic [15:0] REG_JOB_CODE_RATE = 16'h0C54;
+  localparam logic [15:0] REG_JOB_SHAPE = 16'h0C58;
+  localparam logic [15:0] REG_JOB_SCALE = 16'h0C5C;
+  localparam logic [15:0] REG_JOB_CENTER = 16'h0C60;
+  localparam logic [15:0] REG_JOB_STEP = 16'h0C64;
+  localparam logic [15:0] REG_JOB_WINDOW = 16'h0C68;
+  localparam logic [15:0] REG_JOB_THRESH = 16'h0C6C;
+  localparam logic [15:0] REG_JOB_ARM = 16'h0C70;
+  localparam logic [15:0] REG_JOB_CODE_RATE0 = 16'h0C74;
+  localparam logic [15:0] REG_JOB_PERIOD0_LO = 16'h0C78;
+  localparam logic [15:0] REG_JOB_PERIOD0_HI = 16'h0C7C;
+  localparam logic [15:0] REG_JOB_PER_AID = 16'h0C80;
+  localparam logic [15:0] REG_JOB_PUSH = 16'h0C84;
+  localparam logic [15:0] REG_ACQ_RESULT0 = 16'h0CC0;
+  localparam int NUM_RESULT_REGS = 16;
+  localparam logic [31:0] ACQ_CTRL_AT_RESET = 32'h0000_0500;
+  localparam logic [31:0] RS_RATE_AT_RESET = 32'h1115_5667;
+  localparam logic [31:0] RS_PERIOD_AT_RESET = 32'h0EFC_4000;
+  localparam int ACQ_FULL_BIT = 6;  // in ACQ_STATUS
+  localparam int NUM_IRQ = 10;
+  localparam int IRQ_BIT_ACQ_DONE = 8;
+  localparam int IRQ_BIT_ACQ_FULL = 9;
+  localparam logic [31:0] IRQ_ALL = 32'h0000_03FF;
+  localparam logic [7:0] TYPE_ACQ = 8'h04;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -137,6 +180,14 @@ module tb_host;
   logic meas_src_valid = 1'b0;
   meas_rec_t meas_src_rec = '0;
   logic meas_src_pop;
+  acq_cfg_t acq_cfg;
+  logic acq_push;
+  acq_job_t acq_push_job;
+  acq_status_t acq_status_in = '0;
+  acq_rec_t acq_last_rec_in = '0;
+  logic acq_src_valid = 1'b0;
+  acq_rec_t acq_src_rec = '0;
+  logic acq_src_pop;
 
   always_comb begin
     irq_set = irq_stub;
@@ -189,6 +240,11 @@ module tb_host;
       .o_meas_oneshot    (meas_oneshot),
       .o_meas_index      (meas_index),
       .i_meas_status     (meas_status_in),
+      .o_acq_cfg         (acq_cfg),
+      .o_acq_push        (acq_push),
+      .o_acq_push_job    (acq_push_job),
+      .i_acq_status      (acq_status_in),
+      .i_acq_last_rec    (acq_last_rec_in),
       .o_dma_cfg         (dma_cfg),
       .i_sample_idx      (sample_idx),
       .i_gap_count       (gap_count_in),
@@ -212,6 +268,9 @@ module tb_host;
       .i_meas_valid  (meas_src_valid),
       .i_meas_rec    (meas_src_rec),
       .o_meas_pop    (meas_src_pop),
+      .i_acq_valid   (acq_src_valid),
+      .i_acq_rec     (acq_src_rec),
+      .o_acq_pop     (acq_src_pop),
       .i_seq_ev_valid(seq_ev_valid),
       .i_seq_ev      (seq_ev),
       .i_col_ev_valid(col_ev_valid),
@@ -627,6 +686,7 @@ module tb_host;
     else if (words[0][7:0] == 8'(REC_EVENT) && words[0][55:48] == 8'(EV_DUMP_LOST)) src = SRC_COL;
     else if (words[0][7:0] == 8'(REC_EVENT)) src = SRC_SEQ;
     else if (words[0][7:0] inside {8'(REC_MEAS_HDR), 8'(REC_MEAS_CH)}) src = SRC_MEAS;
+    else if (words[0][7:0] == TYPE_ACQ) src = SRC_ACQ;
     else begin
       check(0, $sformatf("record type %h at ring offset %0h", words[0][7:0], host_rd));
       return;
@@ -705,7 +765,8 @@ module tb_host;
       repeat (20) @(posedge clk);
       reg_read(REG_DMA_STATUS, status);
       if (status[1] && (!sources_too || (dump_queue.size() == 0 && col_queue.size() == 0 &&
-                                         seq_requests.size() == 0)))
+                                         seq_requests.size() == 0 && acq_queue.size() == 0 &&
+                                         !acq_src_valid)))
         idle_reads++;
       else idle_reads = 0;
       polls++;
@@ -773,7 +834,7 @@ module tb_host;
 
   function automatic void build_table();
     add_rw(REG_STALL_LIMIT, 32'd64, 32'h0000_FFFF);
-    add_rw(REG_IRQ_ENABLE, 32'h0, 32'h0000_00FF);
+    add_rw(REG_IRQ_ENABLE, 32'h0, IRQ_ALL);
     add_rw(REG_DC_CTRL, 32'h110, 32'h0000_0FF3);
     add_rw(REG_BLANK_CTRL, 32'h010, 32'h00FF_01F3);
     add_rw(REG_AGC_CTRL, 32'd16, 32'h0000_001F);
@@ -817,6 +878,27 @@ module tb_host;
     add_rw(REG_MEAS_PERIOD, 32'd6_138_000, 32'hFFFF_FFFF);
     add_rw(REG_MEAS_INDEX_LO, 32'h0, 32'hFFFF_FFFF);
     add_rw(REG_MEAS_INDEX_HI, 32'h0, 32'h0000_FFFF);
+    add_rw(REG_ACQ_CTRL, ACQ_CTRL_AT_RESET, 32'h0000_0F01);
+    add_rw(REG_ACQ_IF, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_ACQ_RS_RATE, RS_RATE_AT_RESET, 32'hFFFF_FFFF);
+    add_rw(REG_ACQ_RS_PERIOD, RS_PERIOD_AT_RESET, 32'hFFFF_FFFF);
+    add_rw(REG_JOB_CODE, 32'h0, 32'h07FF_FFFF);
+    add_rw(REG_JOB_LFSR1_A, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_JOB_LFSR1_B, 32'h0, 32'h003F_FF1F);
+    add_rw(REG_JOB_LFSR2_A, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_JOB_LFSR2_B, 32'h0, 32'h003F_FF1F);
+    add_rw(REG_JOB_CODE_RATE, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_JOB_SHAPE, 32'h0, 32'h1F7F_7FFF);
+    add_rw(REG_JOB_SCALE, 32'h0, 32'h0000_1F0F);
+    add_rw(REG_JOB_CENTER, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_JOB_STEP, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_JOB_WINDOW, 32'h0, 32'h7FFF_3FFF);
+    add_rw(REG_JOB_THRESH, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_JOB_ARM, 32'h0, 32'hFFFF_3FFF);
+    add_rw(REG_JOB_CODE_RATE0, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_JOB_PERIOD0_LO, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_JOB_PERIOD0_HI, 32'h0, 32'h0000_00FF);
+    add_rw(REG_JOB_PER_AID, 32'h0, 32'hFFFF_FFFF);
   endfunction
 
   // Value read back after a write, with the table's clamps.
@@ -871,6 +953,15 @@ module tb_host;
     reg_expect(REG_DMA_STATUS, 32'h2, {" DMA_STATUS (idle) ", when});
     reg_expect(REG_PROF_CMD, 32'h0, {" PROF_CMD ", when});
     reg_expect(REG_MEAS_CMD, 32'h0, {" MEAS_CMD ", when});
+    reg_expect(REG_ACQ_STATUS, 32'h0, {" ACQ_STATUS ", when});
+    reg_expect(REG_ACQ_UNBROKEN, 32'h0, {" ACQ_UNBROKEN ", when});
+    reg_expect(REG_ACQ_PUSH_DROP, 32'h0, {" ACQ_PUSH_DROP ", when});
+    reg_expect(REG_ACQ_JOBS_DONE, 32'h0, {" ACQ_JOBS_DONE ", when});
+    reg_expect(REG_ACQ_REQ_LO, 32'h0, {" ACQ_REQ_LO ", when});
+    reg_expect(REG_ACQ_REQ_HI, 32'h0, {" ACQ_REQ_HI ", when});
+    reg_expect(REG_JOB_PUSH, 32'h0, {" JOB_PUSH ", when});
+    for (int i = 0; i < NUM_RESULT_REGS; i++)
+    reg_expect(REG_ACQ_RESULT0 + 16'(4 * i), 32'h0, $sformatf(" ACQ_RESULT%0d %s", i, when));
     foreach (rw_regs[i]) reg_expect(rw_regs[i].addr, rw_regs[i].reset, {" reset ", when});
     check(irq == 1'b0, {"o_irq after reset ", when});
     check(!host_valid && !code_we, {"command or code write after reset ", when});
@@ -888,6 +979,10 @@ module tb_host;
     check(aid_l1 == 26'h02A_8E4C && aid_l5 == 26'h239_E0D6, {"aiding factors after reset ", when});
     check(!meas_cfg.periodic && meas_cfg.period == 32'd6_138_000 && meas_index == '0, {
           "measurement settings after reset ", when});
+    check(!acq_cfg.enable && acq_cfg.rs_shift == 4'd5 && acq_cfg.if_rate == '0 &&
+              acq_cfg.rs_rate == RS_RATE_AT_RESET && acq_cfg.rs_period == RS_PERIOD_AT_RESET, {
+          "o_acq_cfg after reset ", when});
+    check(!acq_push && acq_push_job == '0, {"job push or staged job after reset ", when});
   endtask
 
   // TESTS: READ AND WRITE ACCESS
@@ -999,6 +1094,11 @@ module tb_host;
         16'h080C,
         16'h0928,
         16'h0A1C,
+        16'h0C28,
+        16'h0C3C,
+        16'h0C88,
+        16'h0CBC,
+        16'h0D00,
         16'h1000,
         16'hFFFC
     };
@@ -1107,17 +1207,17 @@ module tb_host;
     reg_expect(REG_STATUS, 32'h0, " STATUS.STALLED after the index moves");
 
     // Every status bit, its enable and o_irq
-    reg_write(REG_IRQ_STATUS, 32'hFF);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
     reg_write(REG_IRQ_ENABLE, 32'h0);
-    for (int b = IRQ_GAP; b < IRQ_W; b++) begin
+    for (int b = IRQ_GAP; b < NUM_IRQ; b++) begin
       pulse_irq(b);
       reg_expect(REG_IRQ_STATUS, 32'(1 << b), $sformatf(" IRQ_STATUS bit %0d", b));
       check(!irq, $sformatf("o_irq with bit %0d set and not enabled", b));
-      reg_write(REG_IRQ_ENABLE, 32'(~(1 << b) & 8'hFF));
+      reg_write(REG_IRQ_ENABLE, 32'(~(1 << b)) & IRQ_ALL);
       check(!irq, $sformatf("o_irq with bit %0d masked", b));
       reg_write(REG_IRQ_ENABLE, 32'(1 << b));
       check(irq, $sformatf("o_irq with bit %0d enabled", b));
-      reg_write(REG_IRQ_STATUS, 32'(~(1 << b) & 8'hFF));
+      reg_write(REG_IRQ_STATUS, 32'(~(1 << b)) & IRQ_ALL);
       check(irq, $sformatf("o_irq after W1C of other bits than %0d", b));
       reg_write(REG_IRQ_STATUS, 32'(1 << b));
       check(!irq, $sformatf("o_irq after W1C of bit %0d", b));
@@ -1128,7 +1228,7 @@ module tb_host;
     // A set in the cycle a clear takes effect wins; a set the cycle before loses.
     reg_write(REG_IRQ_ENABLE, 32'h0);
     reg_write(REG_STATUS, 32'h1);
-    for (int b = IRQ_GAP; b < IRQ_W; b++) begin
+    for (int b = IRQ_GAP; b < NUM_IRQ; b++) begin
       pulse_irq(b);
       irq_set_on_write = b;
       reg_write(REG_IRQ_STATUS, 32'(1 << b));
@@ -1141,7 +1241,7 @@ module tb_host;
     reg_read(REG_STATUS, data);
     check(data[0], "STATUS.TIME_LOST set in the W1C cycle stays set");
     reg_write(REG_STATUS, 32'h1);
-    reg_write(REG_IRQ_STATUS, 32'hFF);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
     reg_expect(REG_IRQ_STATUS, 32'h0, " IRQ_STATUS cleared");
   endtask
 
@@ -1560,6 +1660,224 @@ module tb_host;
     reg_write(REG_MEAS_PERIOD, 32'd6_138_000);
   endtask
 
+  // TESTS: ACQUISITION REGISTERS
+  int acq_pushes = 0;
+  acq_job_t seen_job;
+
+  always @(posedge clk) begin
+    if (rst_n && acq_push) begin
+      acq_pushes++;
+      seen_job = acq_push_job;
+    end
+  end
+
+  // The job as the register table lays it out, with no tag and no narrow
+  // flag, and K and the bin count as written.
+  function automatic acq_job_t staged_job(logic [31:0] regs[logic [15:0]]);
+    acq_job_t job;
+    job = '0;
+    job.code.src = code_src_e'(regs[REG_JOB_CODE][0]);
+    job.code.boc = regs[REG_JOB_CODE][1];
+    job.code.len_m1 = regs[REG_JOB_CODE][15:2];
+    job.code.mem_base = regs[REG_JOB_CODE][26:16];
+    job.code.lfsr1.taps = regs[REG_JOB_LFSR1_A][15:0];
+    job.code.lfsr1.init = regs[REG_JOB_LFSR1_A][31:16];
+    job.code.lfsr1.stages_m1 = regs[REG_JOB_LFSR1_B][3:0];
+    job.code.lfsr1.reload_en = regs[REG_JOB_LFSR1_B][4];
+    job.code.lfsr1.reload_idx = regs[REG_JOB_LFSR1_B][21:8];
+    job.code.lfsr2.taps = regs[REG_JOB_LFSR2_A][15:0];
+    job.code.lfsr2.init = regs[REG_JOB_LFSR2_A][31:16];
+    job.code.lfsr2.stages_m1 = regs[REG_JOB_LFSR2_B][3:0];
+    job.code.lfsr2.reload_en = regs[REG_JOB_LFSR2_B][4];
+    job.code.lfsr2.reload_idx = regs[REG_JOB_LFSR2_B][21:8];
+    job.code.rate = regs[REG_JOB_CODE_RATE];
+    job.id = regs[REG_JOB_SHAPE][7:0];
+    job.reuse = regs[REG_JOB_SHAPE][8];
+    job.size_16k = regs[REG_JOB_SHAPE][9];
+    job.k = regs[REG_JOB_SHAPE][14:10];
+    job.nbins = regs[REG_JOB_SHAPE][22:16];
+    job.excl = regs[REG_JOB_SHAPE][28:24];
+    job.prod_shift = regs[REG_JOB_SCALE][3:0];
+    job.pwr_shift = regs[REG_JOB_SCALE][12:8];
+    job.center = regs[REG_JOB_CENTER];
+    job.step = regs[REG_JOB_STEP];
+    job.win_start = regs[REG_JOB_WINDOW][13:0];
+    job.win_len = regs[REG_JOB_WINDOW][30:16];
+    job.th_noise = regs[REG_JOB_THRESH][15:0];
+    job.th_second = regs[REG_JOB_THRESH][31:16];
+    job.arm_en = regs[REG_JOB_ARM][0];
+    job.sec_idx = regs[REG_JOB_ARM][7:1];
+    job.ch = regs[REG_JOB_ARM][13:8];
+    job.epoch = regs[REG_JOB_ARM][31:16];
+    job.code_rate0 = regs[REG_JOB_CODE_RATE0];
+    job.period0 = {regs[REG_JOB_PERIOD0_HI][7:0], regs[REG_JOB_PERIOD0_LO]};
+    job.per_aid = regs[REG_JOB_PER_AID];
+    return job;
+  endfunction
+
+  function automatic logic [31:0] acq_status_word(acq_status_t status, bit full);
+    return {status.cap_num, 9'h000, full, status.frozen, status.busy, status.queued};
+  endfunction
+
+  task automatic test_acq_registers();
+    logic [31:0] regs[logic [15:0]];
+    logic [31:0] data;
+    logic [63:0] words[8];
+    acq_rec_t last_rec;
+    acq_job_t want;
+    int pushes_before;
+    logic [15:0] staging[] = '{
+        REG_JOB_CODE,
+        REG_JOB_LFSR1_A,
+        REG_JOB_LFSR1_B,
+        REG_JOB_LFSR2_A,
+        REG_JOB_LFSR2_B,
+        REG_JOB_CODE_RATE,
+        REG_JOB_SHAPE,
+        REG_JOB_SCALE,
+        REG_JOB_CENTER,
+        REG_JOB_STEP,
+        REG_JOB_WINDOW,
+        REG_JOB_THRESH,
+        REG_JOB_ARM,
+        REG_JOB_CODE_RATE0,
+        REG_JOB_PERIOD0_LO,
+        REG_JOB_PERIOD0_HI,
+        REG_JOB_PER_AID
+    };
+
+    // Settings reach the resampler and the ring
+    for (int k = 0; k < 6; k++) begin
+      stage_random(REG_ACQ_CTRL, regs);
+      stage_random(REG_ACQ_IF, regs);
+      stage_random(REG_ACQ_RS_RATE, regs);
+      stage_random(REG_ACQ_RS_PERIOD, regs);
+      check(
+          acq_cfg.enable == regs[REG_ACQ_CTRL][0] && acq_cfg.rs_shift == regs[REG_ACQ_CTRL][11:8] &&
+              acq_cfg.if_rate == regs[REG_ACQ_IF] && acq_cfg.rs_rate == regs[REG_ACQ_RS_RATE] &&
+              acq_cfg.rs_period == regs[REG_ACQ_RS_PERIOD],
+          $sformatf("o_acq_cfg %h after ACQ_CTRL %h", acq_cfg, regs[REG_ACQ_CTRL]));
+    end
+    reg_write(REG_ACQ_CTRL, ACQ_CTRL_AT_RESET);
+    reg_write(REG_ACQ_IF, 32'h0);
+    reg_write(REG_ACQ_RS_RATE, RS_RATE_AT_RESET);
+    reg_write(REG_ACQ_RS_PERIOD, RS_PERIOD_AT_RESET);
+
+    // Status words. FULL may be left set by the interrupt tests.
+    reg_write(REG_ACQ_STATUS, 32'(1 << ACQ_FULL_BIT));
+    for (int k = 0; k < 8; k++) begin
+      acq_status_t status;
+      status.queued = 4'($urandom_range(8, 0));
+      status.busy = 1'($urandom);
+      status.frozen = 1'($urandom);
+      status.cap_num = (k == 7) ? 16'hFFFF : 16'($urandom);
+      status.unbroken = (k == 7) ? 17'h1_0000 : 17'($urandom_range(65536, 0));
+      status.push_drop = (k == 7) ? 32'hFFFF_FFFF : 32'($urandom);
+      status.jobs_done = 32'($urandom);
+      status.req_map = (k == 6) ? {60{1'b1}} : {28'($urandom), 32'($urandom)};
+      acq_status_in <= status;
+      @(posedge clk);
+      reg_expect(REG_ACQ_STATUS, acq_status_word(status, 0), " ACQ_STATUS");
+      reg_expect(REG_ACQ_UNBROKEN, 32'(status.unbroken), " ACQ_UNBROKEN");
+      reg_expect(REG_ACQ_PUSH_DROP, status.push_drop, " ACQ_PUSH_DROP");
+      reg_expect(REG_ACQ_JOBS_DONE, status.jobs_done, " ACQ_JOBS_DONE");
+      reg_expect(REG_ACQ_REQ_LO, status.req_map[31:0], " ACQ_REQ_LO");
+      reg_expect(REG_ACQ_REQ_HI, {4'h0, status.req_map[59:32]}, " ACQ_REQ_HI");
+    end
+    reg_write(REG_ACQ_STATUS, 32'hFFFF_FFFF);
+    reg_write(REG_ACQ_UNBROKEN, 32'hFFFF_FFFF);
+    reg_write(REG_ACQ_PUSH_DROP, 32'h0);
+    reg_write(REG_ACQ_JOBS_DONE, 32'h0);
+    reg_write(REG_ACQ_REQ_LO, 32'h0);
+    reg_write(REG_ACQ_REQ_HI, 32'h0);
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 0), " ACQ_STATUS after writes");
+    reg_expect(REG_ACQ_UNBROKEN, 32'(acq_status_in.unbroken), " ACQ_UNBROKEN after a write");
+    reg_expect(REG_ACQ_PUSH_DROP, acq_status_in.push_drop, " ACQ_PUSH_DROP after a write");
+    reg_expect(REG_ACQ_JOBS_DONE, acq_status_in.jobs_done, " ACQ_JOBS_DONE after a write");
+    reg_expect(REG_ACQ_REQ_LO, acq_status_in.req_map[31:0], " ACQ_REQ_LO after a write");
+
+    // FULL is set by a refused push, sticky, and cleared only by a one in
+    // bit 6 of byte 0. ACQ_DONE does not set it.
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    pulse_irq(IRQ_BIT_ACQ_DONE);
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 0), " ACQ_STATUS after ACQ_DONE");
+    reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_BIT_ACQ_DONE), " IRQ_STATUS after ACQ_DONE");
+    pulse_irq(IRQ_BIT_ACQ_FULL);
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 1), " ACQ_STATUS.FULL after the pulse");
+    reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_BIT_ACQ_DONE | 1 << IRQ_BIT_ACQ_FULL),
+               " IRQ_STATUS after ACQ_FULL");
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 1), " ACQ_STATUS.FULL sticky");
+    reg_write(REG_ACQ_STATUS, 32'h0);
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 1), " FULL after writing 0");
+    reg_write(REG_ACQ_STATUS, ~32'(1 << ACQ_FULL_BIT));
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 1), " FULL after W1C of other bits");
+    reg_write(REG_ACQ_STATUS, 32'h0000_4040, 4'b1110);
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 1), " FULL with byte 0 not strobed");
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 1), " FULL after W1C of IRQ_STATUS");
+    reg_write(REG_ACQ_STATUS, 32'(1 << ACQ_FULL_BIT));
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 0), " ACQ_STATUS after W1C of FULL");
+    pulse_irq(IRQ_BIT_ACQ_FULL);
+    irq_set_on_write = IRQ_BIT_ACQ_FULL;
+    reg_write(REG_ACQ_STATUS, 32'(1 << ACQ_FULL_BIT));
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 1), " FULL set in the W1C cycle");
+    reg_write(REG_ACQ_STATUS, 32'(1 << ACQ_FULL_BIT));
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 0), " FULL after a plain W1C");
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    acq_status_in <= '0;
+
+    // ACQ_RESULT0 to ACQ_RESULT15 read the eight record words, low half first
+    for (int k = 0; k < 4; k++) begin
+      for (int w = 0; w < 8; w++) words[w] = {32'($urandom), 32'($urandom)};
+      last_rec.hdr = words[0];
+      for (int w = 1; w < 8; w++) last_rec.body[w] = words[w];
+      acq_last_rec_in <= last_rec;
+      @(posedge clk);
+      for (int i = 0; i < NUM_RESULT_REGS; i++)
+      reg_expect(REG_ACQ_RESULT0 + 16'(4 * i), words[i/2][32*(i%2)+:32], $sformatf(
+                 " ACQ_RESULT%0d", i));
+    end
+    reg_write(REG_ACQ_RESULT0 + 16'h8, 32'h0);
+    reg_expect(REG_ACQ_RESULT0 + 16'h8, words[1][31:0], " ACQ_RESULT2 after a write");
+    reg_expect(REG_ACQ_RESULT0 | 16'h3, words[0][31:0], " ACQ_RESULT0 with address bits 1:0 set");
+    acq_last_rec_in <= '0;
+
+    // JOB_PUSH sends the staged job once, as written
+    for (int k = 0; k < 12; k++) begin
+      foreach (staging[i]) stage_random(staging[i], regs);
+      want = staged_job(regs);
+      pushes_before = acq_pushes;
+      reg_write(REG_JOB_PUSH, $urandom | 32'h1);
+      repeat (3) @(posedge clk);
+      check(acq_pushes == pushes_before + 1, $sformatf(
+            "%0d job pushes for one JOB_PUSH", acq_pushes - pushes_before));
+      check(seen_job == want, $sformatf("pushed job %h, expected %h", seen_job, want));
+      reg_expect(REG_JOB_PUSH, 32'h0, " JOB_PUSH reads as zero");
+      foreach (staging[i]) reg_expect(staging[i], regs[staging[i]], " staging kept after a push");
+    end
+
+    // A write without bit 0, or without byte 0, pushes nothing.
+    pushes_before = acq_pushes;
+    reg_write(REG_JOB_PUSH, 32'hFFFF_FFFE);
+    reg_write(REG_JOB_PUSH, 32'hFFFF_FFFF, 4'b1110);
+    reg_write(REG_JOB_PUSH, 32'h0);
+    repeat (3) @(posedge clk);
+    check(acq_pushes == pushes_before, "JOB_PUSH without bit 0 pushed a job");
+
+    // Pushes back to back, each with the job staged before it
+    for (int k = 0; k < 4; k++) begin
+      stage_random(REG_JOB_SHAPE, regs);
+      want = staged_job(regs);
+      pushes_before = acq_pushes;
+      reg_write(REG_JOB_PUSH, 32'h1);
+      repeat (2) @(posedge clk);
+      check(acq_pushes == pushes_before + 1 && seen_job == want, $sformatf(
+            "back-to-back push %0d: %0d pushes, job %h, expected %h", k, acq_pushes - pushes_before,
+            seen_job, want));
+    end
+    foreach (staging[i]) reg_write(staging[i], 32'h0);
+  endtask
+
   // TESTS: CODE RAM WRITES
   typedef struct {
     logic [CODE_AW-1:0] addr;
@@ -1657,7 +1975,7 @@ module tb_host;
     check(data[IRQ_REC], "REC interrupt status after records were written");
     check(!data[IRQ_REC_DROP] && !data[IRQ_DMA_ERR],
           "no drop or error status after serial records");
-    reg_write(REG_IRQ_STATUS, 32'hFF);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
 
     // EVENT_EN clear: events are no records and take no sequence number
     reg_write(REG_DMA_CTRL, 32'h1);
@@ -1809,7 +2127,7 @@ module tb_host;
     logic [31:0] wr_before;
     logic [31:0] data;
     account("before measurement records");
-    reg_write(REG_IRQ_STATUS, 32'hFF);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
 
     // Three sets written one after the other, with exact sequence numbers
     // and WR_PTR moved by their units
@@ -1826,7 +2144,7 @@ module tb_host;
     reg_read(REG_IRQ_STATUS, data);
     check(data[IRQ_REC] && !data[IRQ_REC_DROP], $sformatf(
           "IRQ_STATUS %h after measurement records that fit", data));
-    reg_write(REG_IRQ_STATUS, 32'hFF);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
     account("measurement sets");
 
     // Without draining, each record is kept while its units fit in the free
@@ -1864,7 +2182,7 @@ module tb_host;
           "REC_DROP grew by %0d, %0d records did not fit", drops_after - drops_before, dropped));
     reg_read(REG_IRQ_STATUS, data);
     check(data[IRQ_REC_DROP], $sformatf("REC_DROP status after a full ring (%h)", data));
-    reg_write(REG_IRQ_STATUS, 32'hFF);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
     drain_ring();
     serial_mode = 0;
     account("measurement records into a full ring");
@@ -1908,6 +2226,169 @@ module tb_host;
     $display("host: %0d alternations between correlator and measurement records", alternations);
   endtask
 
+  // ACQUISITION RECORDS
+  // The control holds a record on the port until the writer pops it. Its
+  // sequence field carries junk, which the writer replaces.
+  acq_rec_t acq_queue[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acq_queue.delete();
+      acq_src_valid <= 1'b0;
+    end else begin
+      if (acq_src_pop) begin
+        check(acq_src_valid, "o_acq_pop without a valid acquisition record");
+        if (acq_src_valid && acq_queue.size() > 0) present(SRC_ACQ, acq_expected(acq_queue.pop_front()));
+      end
+      acq_src_valid <= acq_queue.size() > 0;
+      if (acq_queue.size() > 0) acq_src_rec <= acq_queue[0];
+    end
+  end
+
+  function automatic acq_rec_t random_acq_rec();
+    acq_rec_t rec;
+    bit armed = 1'($urandom);
+    rec.hdr = '{
+        info: {1'b0, 7'($urandom), 8'($urandom)},
+        seq: 16'($urandom),
+        tag: armed ? 8'($urandom) : 8'h00,
+        ch: armed ? 8'($urandom_range(NUM_CHANNELS - 1, 0)) : REC_NO_CHANNEL,
+        len_units: 8'd2,
+        rtype: rec_type_e'(TYPE_ACQ)
+    };
+    for (int w = 1; w < 8; w++) rec.body[w] = {32'($urandom), 32'($urandom)};
+    return rec;
+  endfunction
+
+  function automatic rec_t acq_expected(acq_rec_t src);
+    rec_t rec;
+    rec.unit_count = 2;
+    rec.words[0] = header(TYPE_ACQ, 8'd2, src.hdr.ch, src.hdr.tag, src.hdr.info);
+    for (int w = 1; w < 8; w++) rec.words[w] = src.body[w];
+    return rec;
+  endfunction
+
+  task automatic wait_acq_taken();
+    int waited = 0;
+    while ((acq_queue.size() > 0 || acq_src_valid) && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 200_000, "acquisition records never taken by the writer");
+  endtask
+
+  // One at a time with exact sequence numbers, then into a ring that is not
+  // drained, where each record needs two of the 15 free units. The record
+  // written after the drops shows the gap in its sequence number. Run with
+  // the 512-byte ring.
+  task automatic test_acq_records();
+    int first_order;
+    int kept;
+    int dropped;
+    int seqs[$];
+    int types[$];
+    logic [31:0] drops_before;
+    logic [31:0] drops_after;
+    logic [31:0] wr_before;
+    logic [31:0] data;
+    account("before acquisition records");
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+
+    serial_mode = 1;
+    for (int k = 0; k < 6; k++) begin
+      reg_read(REG_WR_PTR, wr_before);
+      acq_queue.push_back(random_acq_rec());
+      wait_acq_taken();
+      wait_idle();
+      reg_expect(REG_WR_PTR, (wr_before + 64) % ring_size(), " after one acquisition record");
+      drain_ring();
+    end
+    reg_read(REG_IRQ_STATUS, data);
+    check(data[IRQ_REC] && !data[IRQ_REC_DROP], $sformatf(
+          "IRQ_STATUS %h after acquisition records that fit", data));
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+
+    reg_read(REG_REC_DROP, drops_before);
+    first_order = presented;
+    kept = (int'(ring_size() / 32) - 1) / 2;
+    dropped = 3;
+    repeat (kept + dropped) acq_queue.push_back(random_acq_rec());
+    wait_acq_taken();
+    wait_idle();
+    scan_ring(seqs, types);
+    check(seqs.size() == kept, $sformatf("%0d records in the full ring, %0d expected", seqs.size(),
+                                         kept));
+    foreach (seqs[i])
+    check(seqs[i] == ((first_order + i) & 16'hFFFF) && types[i] == int'(TYPE_ACQ), $sformatf(
+          "full ring record %0d: type %h sequence number %0d, expected %0d", i, types[i], seqs[i],
+          (first_order + i) & 16'hFFFF));
+    reg_read(REG_REC_DROP, drops_after);
+    check(drops_after - drops_before == dropped, $sformatf(
+          "REC_DROP grew by %0d, %0d acquisition records did not fit", drops_after - drops_before,
+          dropped));
+    reg_read(REG_IRQ_STATUS, data);
+    check(data[IRQ_REC_DROP], $sformatf("REC_DROP status after a full ring (%h)", data));
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    drain_ring();
+
+    acq_queue.push_back(random_acq_rec());
+    wait_acq_taken();
+    wait_idle();
+    scan_ring(seqs, types);
+    check(seqs.size() == 1 && seqs[0] == ((first_order + kept + dropped) & 16'hFFFF), $sformatf(
+          "record after %0d drops: sequence number %0d, expected %0d", dropped,
+          seqs.size() > 0 ? seqs[0] : -1, (first_order + kept + dropped) & 16'hFFFF));
+    drain_ring();
+    serial_mode = 0;
+    account("acquisition records");
+  endtask
+
+  // Dumps, measurement records and acquisition records presented together
+  // take turns in that order until one source runs out. Run with the 4 KB
+  // ring, which holds all of them.
+  task automatic test_acq_turns();
+    int per_source = 18;
+    int first_seq;
+    int seqs[$];
+    int types[$];
+    int rotations = 0;
+    account("before dumps, measurement and acquisition records together");
+    first_seq = presented;
+    for (int k = 0; k < per_source; k++) push_dump(random_dump(1));
+    for (int k = 0; k < per_source / 6; k++) void'(queue_meas_set(16'(16'h0040 + k), 5));
+    for (int k = 0; k < per_source; k++) acq_queue.push_back(random_acq_rec());
+    wait_meas_taken();
+    wait_acq_taken();
+    wait_idle();
+    scan_ring(seqs, types);
+    check(seqs.size() == 3 * per_source, $sformatf(
+          "%0d records in the ring, %0d expected", seqs.size(), 3 * per_source));
+    foreach (seqs[i]) begin
+      check(seqs[i] == ((first_seq + i) & 16'hFFFF), $sformatf(
+            "record %0d of the mix: sequence number %0d, expected %0d", i, seqs[i],
+            (first_seq + i) & 16'hFFFF));
+      if (i > 0) begin
+        int current = source_of_type(types[i]);
+        int previous = source_of_type(types[i-1]);
+        int next_source = (previous == SRC_DUMP) ? SRC_MEAS : ((previous == SRC_MEAS) ? SRC_ACQ : SRC_DUMP);
+        check(current == next_source, $sformatf(
+              "record %0d of the mix is of source %0d after source %0d, expected %0d", i, current,
+              previous, next_source));
+        if (current == next_source) rotations++;
+      end
+    end
+    drain_ring();
+    account("dumps, measurement and acquisition records together");
+    $display("host: %0d turns in order among correlator, measurement and acquisition records",
+             rotations);
+  endtask
+
+  function automatic int source_of_type(int rtype);
+    if (rtype == int'(REC_CORR)) return SRC_DUMP;
+    if (rtype == int'(TYPE_ACQ)) return SRC_ACQ;
+    return SRC_MEAS;
+  endfunction
+
   // Random traffic from all sources with the host draining slowly enough for
   // the ring to fill.
   bit traffic_on = 0;
@@ -1923,6 +2404,8 @@ module tb_host;
         push_dump(random_dump($urandom_range(3, 0) != 0));
       if ($urandom_range(999, 0) < traffic_permille / 4) send_seq_event(random_event(0));
       if ($urandom_range(999, 0) < traffic_permille / 4) push_col_event(random_event(1));
+      if ($urandom_range(999, 0) < traffic_permille / 8 && acq_queue.size() < 8)
+        acq_queue.push_back(random_acq_rec());
     end
     traffic_on = 0;
   endtask
@@ -2032,7 +2515,7 @@ module tb_host;
     reg_read(REG_DMA_STATUS, data);
     check(!data[0], $sformatf("ERROR cleared by ENABLE (DMA_STATUS %h)", data));
     reg_expect(REG_WR_PTR, new_rd, " WR_PTR copied from RD_PTR by ENABLE");
-    reg_write(REG_IRQ_STATUS, 32'hFF);
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
     fork
       traffic(2000);
       host_drainer(2000, 250);
@@ -2197,6 +2680,7 @@ module tb_host;
     test_meas_registers();
     test_commands();
     test_code_ram();
+    test_acq_registers();
 
     // Record writer, 512-byte ring at a base with high address bits set
     u_mem.aw_ready_pct = 80;
@@ -2206,6 +2690,7 @@ module tb_host;
     test_records_serial();
     test_records_random();
     test_meas_records();
+    test_acq_records();
     test_error(RESP_SLVERR, 3);
     test_error(RESP_DECERR, 6);
     test_enable_toggle();
@@ -2215,6 +2700,7 @@ module tb_host;
     setup_ring(40'h00_8000_0000, 12, {60{1'b1}}, 1);
     test_records_random();
     test_meas_turns();
+    test_acq_turns();
     test_reset(1);
     // The smallest ring holds one unit, so every correlator record is dropped.
     setup_ring(40'h00_0000_0FC0, 6, {60{1'b1}}, 1);

@@ -30,7 +30,11 @@ module sgn_block_seq
     output logic                          o_event_drop,
     output logic       [EVENT_DROP_W-1:0] o_event_drop_count,
     output logic                          o_time_lost,
-    output logic                          o_meas_done
+    output logic                          o_meas_done,
+    output logic                          o_word_valid,
+    output logic       [       IDX_W-1:0] o_word_idx,
+    output band_smp_t                     o_word_smp,
+    output logic                          o_word_gap
 );
 
   localparam int IDX_LO_W = 24;
@@ -585,6 +589,14 @@ module sgn_block_seq
   end
 
   assign o_sample_idx = next_idx;
+
+  // WORD TAP
+  // Every indexed word leaves here, discarded ones included, because its
+  // index is exact.
+  assign o_word_valid = word_valid_r;
+  assign o_word_idx   = word_idx_r;
+  assign o_word_smp   = word_smp_r.l1;
+  assign o_word_gap   = word_gap_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

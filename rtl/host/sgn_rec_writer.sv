@@ -1,6 +1,7 @@
-// Record writer that packs dumps, measurement records and events into a memory ring over AXI4.
+// Record writer that packs every record type into a memory ring over AXI4.
 module sgn_rec_writer
   import sgn_pkg::*;
+  import sgn_acq_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -14,6 +15,11 @@ module sgn_rec_writer
     input  logic      i_meas_valid,
     input  meas_rec_t i_meas_rec,
     output logic      o_meas_pop,
+
+    // ACQUISITION RECORDS
+    input  logic     i_acq_valid,
+    input  acq_rec_t i_acq_rec,
+    output logic     o_acq_pop,
 
     // EVENTS
     input  logic   i_seq_ev_valid,
@@ -72,6 +78,13 @@ module sgn_rec_writer
 
   typedef logic [WORDS_PER_REC-1:0][AXI_DW-1:0] rec_words_t;
 
+  // Source served last among those that take turns
+  typedef enum logic [1:0] {
+    TURN_DUMP = 2'd0,
+    TURN_MEAS = 2'd1,
+    TURN_ACQ  = 2'd2
+  } turn_e;
+
   typedef struct packed {
     logic              two_units;
     logic [UNIT_W-1:0] off0;
@@ -113,7 +126,8 @@ module sgn_rec_writer
   logic sel_col;
   logic sel_dq;
   logic sel_meas;
-  logic meas_turn_r;
+  logic sel_acq;
+  turn_e turn_r;
   logic has_rec;
   logic is_event;
   logic two_units;
@@ -268,26 +282,53 @@ module sgn_rec_writer
   end
 
   // SOURCE SELECT
-  // Events go first because their FIFOs overflow. Dumps and measurement
-  // records alternate, so neither source can hold the other off.
+  // Events go first because their FIFOs overflow. Dumps, measurement and
+  // acquisition records take turns in that order, so no source can hold
+  // another off. Reset leaves the turn with the dumps.
   assign sel_seq = !seq_ev_empty;
   assign sel_col = seq_ev_empty && !col_ev_empty;
-  assign sel_meas = seq_ev_empty && col_ev_empty && i_meas_valid &&
-      (meas_turn_r || !dq_hold_valid_r);
-  assign sel_dq = seq_ev_empty && col_ev_empty && dq_hold_valid_r && !sel_meas;
-  assign has_rec = sel_seq || sel_col || sel_dq || sel_meas;
+
+  always_comb begin
+    sel_dq   = 1'b0;
+    sel_meas = 1'b0;
+    sel_acq  = 1'b0;
+    if (seq_ev_empty && col_ev_empty) begin
+      case (turn_r)
+        TURN_DUMP: begin
+          sel_meas = i_meas_valid;
+          sel_acq  = !i_meas_valid && i_acq_valid;
+          sel_dq   = !i_meas_valid && !i_acq_valid && dq_hold_valid_r;
+        end
+        TURN_MEAS: begin
+          sel_acq  = i_acq_valid;
+          sel_dq   = !i_acq_valid && dq_hold_valid_r;
+          sel_meas = !i_acq_valid && !dq_hold_valid_r && i_meas_valid;
+        end
+        default: begin
+          sel_dq   = dq_hold_valid_r;
+          sel_meas = !dq_hold_valid_r && i_meas_valid;
+          sel_acq  = !dq_hold_valid_r && !i_meas_valid && i_acq_valid;
+        end
+      endcase
+    end
+  end
+
+  assign has_rec = sel_seq || sel_col || sel_dq || sel_meas || sel_acq;
   assign is_event = sel_seq || sel_col;
-  assign two_units = sel_dq || (sel_meas && (i_meas_rec.hdr.len_units != 8'(MEAS_HDR_REC_UNITS)));
+  assign two_units = sel_dq || sel_acq ||
+      (sel_meas && (i_meas_rec.hdr.len_units != 8'(MEAS_HDR_REC_UNITS)));
   assign ev_sel = sel_seq ? seq_ev_head : col_ev_head;
   assign discard = sel_dq && !dq_hold_en_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      meas_turn_r <= 1'b0;
+      turn_r <= TURN_ACQ;
     end else if (dq_take) begin
-      meas_turn_r <= 1'b1;
+      turn_r <= TURN_DUMP;
     end else if (o_meas_pop) begin
-      meas_turn_r <= 1'b0;
+      turn_r <= TURN_MEAS;
+    end else if (o_acq_pop) begin
+      turn_r <= TURN_ACQ;
     end
   end
 
@@ -304,6 +345,7 @@ module sgn_rec_writer
   assign col_ev_pop = take && sel_col;
   assign dq_take = take && sel_dq;
   assign o_meas_pop = take && sel_meas;
+  assign o_acq_pop = take && sel_acq;
 
   // RECORD BUILD
   always_comb begin
@@ -322,6 +364,10 @@ module sgn_rec_writer
       rec_hdr = i_meas_rec.hdr;
       rec_hdr.seq = seq_r;
       rec_words[WORDS_PER_REC-1:1] = i_meas_rec.body;
+    end else if (sel_acq) begin
+      rec_hdr = i_acq_rec.hdr;
+      rec_hdr.seq = seq_r;
+      rec_words[WORDS_PER_REC-1:1] = i_acq_rec.body;
     end else begin
       rec_hdr.rtype = REC_CORR;
       rec_hdr.len_units = 8'(CORR_REC_UNITS);
@@ -663,6 +709,21 @@ module sgn_rec_writer
   a_meas_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_meas_valid && !o_meas_pop |=> i_meas_valid);
+  a_acq_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acq_valid && !o_acq_pop |=> i_acq_valid && $stable(
+      i_acq_rec
+  ));
+  a_acq_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acq_pop |-> i_acq_valid);
+  a_acq_header :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_acq_valid |-> i_acq_rec.hdr.rtype == REC_ACQ &&
+      i_acq_rec.hdr.len_units == 8'(ACQ_REC_UNITS));
+  a_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {sel_seq, sel_col, sel_dq, sel_meas, sel_acq}
+  ));
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
 // AXI4-Lite register block with command staging, code RAM window and interrupts.
 module sgn_regs
   import sgn_pkg::*;
+  import sgn_acq_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -61,6 +62,13 @@ module sgn_regs
     output logic                     o_meas_oneshot,
     output logic         [IDX_W-1:0] o_meas_index,
     input  meas_status_t             i_meas_status,
+
+    // ACQUISITION
+    output acq_cfg_t    o_acq_cfg,
+    output logic        o_acq_push,
+    output acq_job_t    o_acq_push_job,
+    input  acq_status_t i_acq_status,
+    input  acq_rec_t    i_acq_last_rec,
 
     // CONFIGURATION
     output fe_cfg_t  o_fe_cfg,
@@ -163,6 +171,9 @@ module sgn_regs
       .o_meas_load   (o_meas_load),
       .o_meas_oneshot(o_meas_oneshot),
       .o_meas_index  (o_meas_index),
+      .o_acq_cfg     (o_acq_cfg),
+      .o_acq_push    (o_acq_push),
+      .o_acq_push_job(o_acq_push_job),
       .o_fe_cfg      (o_fe_cfg),
       .o_dma_cfg     (o_dma_cfg)
   );
@@ -190,6 +201,8 @@ module sgn_regs
       .i_agc_seq         (i_agc_seq),
       .i_dma_status      (i_dma_status),
       .i_meas_status     (i_meas_status),
+      .i_acq_status      (i_acq_status),
+      .i_acq_last_rec    (i_acq_last_rec),
       .i_irq_set         (i_irq_set),
       .o_irq             (o_irq)
   );

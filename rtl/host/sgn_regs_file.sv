@@ -1,6 +1,7 @@
 // Read-write registers, command staging and code RAM writes of the register block.
 module sgn_regs_file
   import sgn_pkg::*;
+  import sgn_acq_pkg::*;
   import sgn_regs_pkg::*;
 (
     input logic i_clk,
@@ -44,6 +45,11 @@ module sgn_regs_file
     output logic                  o_meas_load,
     output logic                  o_meas_oneshot,
     output logic      [IDX_W-1:0] o_meas_index,
+
+    // ACQUISITION
+    output acq_cfg_t o_acq_cfg,
+    output logic     o_acq_push,
+    output acq_job_t o_acq_push_job,
 
     // CONFIGURATION
     output fe_cfg_t  o_fe_cfg,
@@ -146,6 +152,8 @@ module sgn_regs_file
   logic                      meas_issue;
   logic                      meas_load_r;
   logic                      meas_oneshot_r;
+  logic                      acq_push_issue;
+  logic                      acq_push_r;
 
   // REGISTER WRITES
   always_comb begin
@@ -334,6 +342,7 @@ module sgn_regs_file
       cmd_op == CMD_LOOP;
   assign prof_issue = i_wr_valid && i_wr_addr == ADDR_PROF_CMD;
   assign meas_issue = i_wr_valid && i_wr_addr == ADDR_MEAS_CMD;
+  assign acq_push_issue = i_wr_valid && i_wr_addr == ADDR_JOB_PUSH && cmd_word[JOB_PUSH_GO];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -341,11 +350,13 @@ module sgn_regs_file
       prof_we_r      <= 1'b0;
       meas_load_r    <= 1'b0;
       meas_oneshot_r <= 1'b0;
+      acq_push_r     <= 1'b0;
     end else begin
       loop_we_r      <= loop_issue;
       prof_we_r      <= prof_issue;
       meas_load_r    <= meas_issue && cmd_word[MEAS_CMD_LOAD];
       meas_oneshot_r <= meas_issue && cmd_word[MEAS_CMD_ONESHOT];
+      acq_push_r     <= acq_push_issue;
     end
   end
 
@@ -394,14 +405,81 @@ module sgn_regs_file
   assign o_aid_l5       = rw_r[RW_TLP_AID_L5][AID_W-1:0];
   assign o_meas_load    = meas_load_r;
   assign o_meas_oneshot = meas_oneshot_r;
+  assign o_acq_push     = acq_push_r;
   assign o_meas_index   = {rw_r[RW_MEAS_INDEX_HI][IDX_W-33:0], rw_r[RW_MEAS_INDEX_LO]};
+
+  // ACQUISITION SETTINGS AND JOB STAGING
+  // A push goes out as a one-cycle pulse like the commands above. The queue
+  // fills in the tag and clamps K and the bin count, so both are passed on
+  // as written.
+  always_comb begin
+    o_acq_cfg = '0;
+    o_acq_cfg.enable = rw_r[RW_ACQ_CTRL][ACQ_CTRL_ENABLE];
+    o_acq_cfg.rs_shift = rw_r[RW_ACQ_CTRL][ACQ_CTRL_RS_SHIFT_LSB+:ACQ_CTRL_RS_SHIFT_W];
+    o_acq_cfg.if_rate = rw_r[RW_ACQ_IF];
+    o_acq_cfg.rs_rate = rw_r[RW_ACQ_RS_RATE];
+    o_acq_cfg.rs_period = rw_r[RW_ACQ_RS_PERIOD];
+  end
+
+  always_comb begin
+    acq_job_t job;
+    job = '0;
+
+    // Replica code
+    job.code.src = code_src_e'(rw_r[RW_JOB_CODE][JOB_CODE_SRC_MEM]);
+    job.code.boc = rw_r[RW_JOB_CODE][JOB_CODE_BOC];
+    job.code.len_m1 = rw_r[RW_JOB_CODE][JOB_CODE_LEN_M1_LSB+:JOB_CODE_LEN_M1_W];
+    job.code.mem_base = rw_r[RW_JOB_CODE][JOB_CODE_MEM_BASE_LSB+:JOB_CODE_MEM_BASE_W];
+    job.code.lfsr1.taps = rw_r[RW_JOB_LFSR1_A][JOB_LFSR_A_TAPS_LSB+:JOB_LFSR_A_TAPS_W];
+    job.code.lfsr1.init = rw_r[RW_JOB_LFSR1_A][JOB_LFSR_A_INIT_LSB+:JOB_LFSR_A_INIT_W];
+    job.code.lfsr1.stages_m1 =
+        rw_r[RW_JOB_LFSR1_B][JOB_LFSR_B_STAGES_M1_LSB+:JOB_LFSR_B_STAGES_M1_W];
+    job.code.lfsr1.reload_en = rw_r[RW_JOB_LFSR1_B][JOB_LFSR_B_RELOAD_EN];
+    job.code.lfsr1.reload_idx =
+        rw_r[RW_JOB_LFSR1_B][JOB_LFSR_B_RELOAD_IDX_LSB+:JOB_LFSR_B_RELOAD_IDX_W];
+    job.code.lfsr2.taps = rw_r[RW_JOB_LFSR2_A][JOB_LFSR_A_TAPS_LSB+:JOB_LFSR_A_TAPS_W];
+    job.code.lfsr2.init = rw_r[RW_JOB_LFSR2_A][JOB_LFSR_A_INIT_LSB+:JOB_LFSR_A_INIT_W];
+    job.code.lfsr2.stages_m1 =
+        rw_r[RW_JOB_LFSR2_B][JOB_LFSR_B_STAGES_M1_LSB+:JOB_LFSR_B_STAGES_M1_W];
+    job.code.lfsr2.reload_en = rw_r[RW_JOB_LFSR2_B][JOB_LFSR_B_RELOAD_EN];
+    job.code.lfsr2.reload_idx =
+        rw_r[RW_JOB_LFSR2_B][JOB_LFSR_B_RELOAD_IDX_LSB+:JOB_LFSR_B_RELOAD_IDX_W];
+    job.code.rate = rw_r[RW_JOB_CODE_RATE];
+
+    // Search shape and thresholds
+    job.id = rw_r[RW_JOB_SHAPE][JOB_SHAPE_ID_LSB+:JOB_SHAPE_ID_W];
+    job.reuse = rw_r[RW_JOB_SHAPE][JOB_SHAPE_REUSE];
+    job.size_16k = rw_r[RW_JOB_SHAPE][JOB_SHAPE_SIZE_16K];
+    job.k = rw_r[RW_JOB_SHAPE][JOB_SHAPE_K_LSB+:JOB_SHAPE_K_W];
+    job.nbins = rw_r[RW_JOB_SHAPE][JOB_SHAPE_NBINS_LSB+:JOB_SHAPE_NBINS_W];
+    job.excl = rw_r[RW_JOB_SHAPE][JOB_SHAPE_EXCL_LSB+:JOB_SHAPE_EXCL_W];
+    job.prod_shift = rw_r[RW_JOB_SCALE][JOB_SCALE_PROD_SHIFT_LSB+:JOB_SCALE_PROD_SHIFT_W];
+    job.pwr_shift = rw_r[RW_JOB_SCALE][JOB_SCALE_PWR_SHIFT_LSB+:JOB_SCALE_PWR_SHIFT_W];
+    job.center = rw_r[RW_JOB_CENTER];
+    job.step = rw_r[RW_JOB_STEP];
+    job.win_start = rw_r[RW_JOB_WINDOW][JOB_WINDOW_START_LSB+:JOB_WINDOW_START_W];
+    job.win_len = rw_r[RW_JOB_WINDOW][JOB_WINDOW_LEN_LSB+:JOB_WINDOW_LEN_W];
+    job.th_noise = rw_r[RW_JOB_THRESH][JOB_THRESH_NOISE_LSB+:JOB_THRESH_NOISE_W];
+    job.th_second = rw_r[RW_JOB_THRESH][JOB_THRESH_SECOND_LSB+:JOB_THRESH_SECOND_W];
+
+    // Arm
+    job.arm_en = rw_r[RW_JOB_ARM][JOB_ARM_EN];
+    job.sec_idx = rw_r[RW_JOB_ARM][JOB_ARM_SEC_IDX_LSB+:JOB_ARM_SEC_IDX_W];
+    job.ch = rw_r[RW_JOB_ARM][JOB_ARM_CH_LSB+:JOB_ARM_CH_W];
+    job.epoch = rw_r[RW_JOB_ARM][JOB_ARM_EPOCH_LSB+:JOB_ARM_EPOCH_W];
+    job.code_rate0 = rw_r[RW_JOB_CODE_RATE0];
+    job.period0 = {rw_r[RW_JOB_PERIOD0_HI][PERIOD_W-33:0], rw_r[RW_JOB_PERIOD0_LO]};
+    job.per_aid = rw_r[RW_JOB_PER_AID];
+
+    o_acq_push_job = job;
+  end
 
   // WRITE HANDSHAKE
   // A CODE_DATA_HI write answers only once the code RAM has taken the word.
-  assign o_wr_defer     = code_issue;
-  assign o_wr_resume    = code_taken;
-  assign o_wr_hold      = cmd_busy_r || code_busy_r;
-  assign o_wr_hold_nxt  = cmd_busy_nxt || code_busy_nxt;
+  assign o_wr_defer    = code_issue;
+  assign o_wr_resume   = code_taken;
+  assign o_wr_hold     = cmd_busy_r || code_busy_r;
+  assign o_wr_hold_nxt = cmd_busy_nxt || code_busy_nxt;
 
   // READ VALUES
   always_comb begin
@@ -473,6 +551,13 @@ module sgn_regs_file
       o_meas_load || o_meas_oneshot |-> $stable(
       o_meas_index
   ));
+
+  // A push carries the job staged when JOB_PUSH was written, and the next
+  // push cannot follow in the cycle after it.
+  a_acq_push_job_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acq_push |-> $stable(o_acq_push_job));
+  a_acq_push_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acq_push |=> !o_acq_push);
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
 // Register map, field positions and decode helpers of the host register block.
 package sgn_regs_pkg;
   import sgn_pkg::*;
+  import sgn_acq_pkg::*;
 
   // ADDRESS MAP
   localparam logic [AXIL_AW-1:0] ADDR_ID = 16'h0000;
@@ -95,6 +96,35 @@ package sgn_regs_pkg;
   localparam logic [AXIL_AW-1:0] ADDR_MEAS_CMD = 16'h0A10;
   localparam logic [AXIL_AW-1:0] ADDR_MEAS_STATUS = 16'h0A14;
   localparam logic [AXIL_AW-1:0] ADDR_MEAS_OVERRUN = 16'h0A18;
+  localparam logic [AXIL_AW-1:0] ADDR_ACQ_CTRL = 16'h0C00;
+  localparam logic [AXIL_AW-1:0] ADDR_ACQ_IF = 16'h0C04;
+  localparam logic [AXIL_AW-1:0] ADDR_ACQ_RS_RATE = 16'h0C08;
+  localparam logic [AXIL_AW-1:0] ADDR_ACQ_RS_PERIOD = 16'h0C0C;
+  localparam logic [AXIL_AW-1:0] ADDR_ACQ_STATUS = 16'h0C10;
+  localparam logic [AXIL_AW-1:0] ADDR_ACQ_UNBROKEN = 16'h0C14;
+  localparam logic [AXIL_AW-1:0] ADDR_ACQ_PUSH_DROP = 16'h0C18;
+  localparam logic [AXIL_AW-1:0] ADDR_ACQ_JOBS_DONE = 16'h0C1C;
+  localparam logic [AXIL_AW-1:0] ADDR_ACQ_REQ_LO = 16'h0C20;
+  localparam logic [AXIL_AW-1:0] ADDR_ACQ_REQ_HI = 16'h0C24;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_CODE = 16'h0C40;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_LFSR1_A = 16'h0C44;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_LFSR1_B = 16'h0C48;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_LFSR2_A = 16'h0C4C;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_LFSR2_B = 16'h0C50;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_CODE_RATE = 16'h0C54;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_SHAPE = 16'h0C58;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_SCALE = 16'h0C5C;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_CENTER = 16'h0C60;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_STEP = 16'h0C64;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_WINDOW = 16'h0C68;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_THRESH = 16'h0C6C;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_ARM = 16'h0C70;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_CODE_RATE0 = 16'h0C74;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_PERIOD0_LO = 16'h0C78;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_PERIOD0_HI = 16'h0C7C;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_PER_AID = 16'h0C80;
+  localparam logic [AXIL_AW-1:0] ADDR_JOB_PUSH = 16'h0C84;
+  localparam logic [AXIL_AW-1:0] ADDR_ACQ_RESULT0 = 16'h0CC0;
 
   localparam logic [AXIL_AW-1:0] WORD_ADDR_MASK = 16'hFFFC;
   localparam logic [AXIL_DW-1:0] ID_VALUE = 32'h5347_4E31;
@@ -102,6 +132,12 @@ package sgn_regs_pkg;
 
   // Channel state words sit at ADDR_CH_STATE + 4 * channel.
   localparam logic [AXIL_AW-1:0] CH_STATE_END = ADDR_CH_STATE + AXIL_AW'(4 * NUM_CHANNELS);
+
+  // ACQ_RESULT0 to ACQ_RESULT15 hold the eight words of the last acquisition
+  // record, low half first.
+  localparam int ACQ_RESULT_REGS = 2 * ACQ_REC_UNITS * REC_UNIT_BEATS;
+  localparam int ACQ_RESULT_IDX_W = $clog2(ACQ_RESULT_REGS);
+  localparam logic [AXIL_AW-1:0] ACQ_RESULT_END = ADDR_ACQ_RESULT0 + AXIL_AW'(4 * ACQ_RESULT_REGS);
 
   // PLAIN READ-WRITE REGISTERS
   localparam int RW_STALL_LIMIT = 0;
@@ -144,7 +180,28 @@ package sgn_regs_pkg;
   localparam int RW_MEAS_PERIOD = 46;
   localparam int RW_MEAS_INDEX_LO = 47;
   localparam int RW_MEAS_INDEX_HI = 48;
-  localparam int NUM_RW = 49;
+  localparam int RW_ACQ_CTRL = 49;
+  localparam int RW_ACQ_IF = 50;
+  localparam int RW_ACQ_RS_RATE = 51;
+  localparam int RW_ACQ_RS_PERIOD = 52;
+  localparam int RW_JOB_CODE = 53;
+  localparam int RW_JOB_LFSR1_A = 54;
+  localparam int RW_JOB_LFSR1_B = 55;
+  localparam int RW_JOB_LFSR2_A = 56;
+  localparam int RW_JOB_LFSR2_B = 57;
+  localparam int RW_JOB_CODE_RATE = 58;
+  localparam int RW_JOB_SHAPE = 59;
+  localparam int RW_JOB_SCALE = 60;
+  localparam int RW_JOB_CENTER = 61;
+  localparam int RW_JOB_STEP = 62;
+  localparam int RW_JOB_WINDOW = 63;
+  localparam int RW_JOB_THRESH = 64;
+  localparam int RW_JOB_ARM = 65;
+  localparam int RW_JOB_CODE_RATE0 = 66;
+  localparam int RW_JOB_PERIOD0_LO = 67;
+  localparam int RW_JOB_PERIOD0_HI = 68;
+  localparam int RW_JOB_PER_AID = 69;
+  localparam int NUM_RW = 70;
 
   localparam logic [AXIL_AW-1:0] RW_ADDR[NUM_RW] = '{
       ADDR_STALL_LIMIT,
@@ -195,7 +252,28 @@ package sgn_regs_pkg;
       ADDR_MEAS_CTRL,
       ADDR_MEAS_PERIOD,
       ADDR_MEAS_INDEX_LO,
-      ADDR_MEAS_INDEX_HI
+      ADDR_MEAS_INDEX_HI,
+      ADDR_ACQ_CTRL,
+      ADDR_ACQ_IF,
+      ADDR_ACQ_RS_RATE,
+      ADDR_ACQ_RS_PERIOD,
+      ADDR_JOB_CODE,
+      ADDR_JOB_LFSR1_A,
+      ADDR_JOB_LFSR1_B,
+      ADDR_JOB_LFSR2_A,
+      ADDR_JOB_LFSR2_B,
+      ADDR_JOB_CODE_RATE,
+      ADDR_JOB_SHAPE,
+      ADDR_JOB_SCALE,
+      ADDR_JOB_CENTER,
+      ADDR_JOB_STEP,
+      ADDR_JOB_WINDOW,
+      ADDR_JOB_THRESH,
+      ADDR_JOB_ARM,
+      ADDR_JOB_CODE_RATE0,
+      ADDR_JOB_PERIOD0_LO,
+      ADDR_JOB_PERIOD0_HI,
+      ADDR_JOB_PER_AID
   };
 
   // Writable bits, the others read as zero
@@ -248,11 +326,33 @@ package sgn_regs_pkg;
       32'h0000_0001,
       32'hFFFF_FFFF,
       32'hFFFF_FFFF,
-      32'h0000_FFFF
+      32'h0000_FFFF,
+      32'h0000_0F01,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h07FF_FFFF,
+      32'hFFFF_FFFF,
+      32'h003F_FF1F,
+      32'hFFFF_FFFF,
+      32'h003F_FF1F,
+      32'hFFFF_FFFF,
+      32'h1F7F_7FFF,
+      32'h0000_1F0F,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h7FFF_3FFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_3FFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_00FF,
+      32'hFFFF_FFFF
   };
 
   localparam logic [AXIL_DW-1:0] STALL_LIMIT_RESET = 32'd64;
   localparam logic [AXIL_DW-1:0] MEAS_PERIOD_RESET = 32'd6_138_000;
+  localparam logic [AXIL_DW-1:0] ACQ_CTRL_RESET = 32'h0000_0500;  // RS_SHIFT 5
 
   function automatic logic [AXIL_DW-1:0] rw_reset(input int reg_idx);
     case (reg_idx)
@@ -260,6 +360,9 @@ package sgn_regs_pkg;
       RW_TLP_AID_L1: return AXIL_DW'(AID_L1_RESET);
       RW_TLP_AID_L5: return AXIL_DW'(AID_L5_RESET);
       RW_MEAS_PERIOD: return MEAS_PERIOD_RESET;
+      RW_ACQ_CTRL: return ACQ_CTRL_RESET;
+      RW_ACQ_RS_RATE: return RS_RATE_RESET;
+      RW_ACQ_RS_PERIOD: return RS_PERIOD_RESET;
       default: return '0;
     endcase
   endfunction
@@ -273,6 +376,66 @@ package sgn_regs_pkg;
   localparam int CMD_OP_LSB = 8;
   localparam int MEAS_CMD_LOAD = 0;
   localparam int MEAS_CMD_ONESHOT = 1;
+  localparam int JOB_PUSH_GO = 0;
+
+  // ACQUISITION FIELDS
+  // A one-bit field is named by its bit, a wider one by _LSB and _W.
+  localparam int ACQ_CTRL_ENABLE = 0;
+  localparam int ACQ_CTRL_RS_SHIFT_LSB = 8;
+  localparam int ACQ_CTRL_RS_SHIFT_W = RS_SHIFT_W;
+  localparam int ACQ_STATUS_QUEUED_LSB = 0;
+  localparam int ACQ_STATUS_QUEUED_W = $clog2(JOB_Q_DEPTH + 1);
+  localparam int ACQ_STATUS_BUSY = 4;
+  localparam int ACQ_STATUS_FROZEN = 5;
+  localparam int ACQ_STATUS_FULL = 6;
+  localparam int ACQ_STATUS_CAP_NUM_LSB = 16;
+  localparam int ACQ_STATUS_CAP_NUM_W = CAP_NUM_W;
+  localparam int ACQ_UNBROKEN_COUNT_LSB = 0;
+  localparam int ACQ_UNBROKEN_COUNT_W = CAP_CNT_W;
+  localparam int JOB_CODE_SRC_MEM = 0;
+  localparam int JOB_CODE_BOC = 1;
+  localparam int JOB_CODE_LEN_M1_LSB = 2;
+  localparam int JOB_CODE_LEN_M1_W = LEN_W;
+  localparam int JOB_CODE_MEM_BASE_LSB = 16;
+  localparam int JOB_CODE_MEM_BASE_W = CODE_AW;
+  localparam int JOB_LFSR_A_TAPS_LSB = 0;
+  localparam int JOB_LFSR_A_TAPS_W = LFSR_W;
+  localparam int JOB_LFSR_A_INIT_LSB = 16;
+  localparam int JOB_LFSR_A_INIT_W = LFSR_W;
+  localparam int JOB_LFSR_B_STAGES_M1_LSB = 0;
+  localparam int JOB_LFSR_B_STAGES_M1_W = LFSR_STG_W;
+  localparam int JOB_LFSR_B_RELOAD_EN = 4;
+  localparam int JOB_LFSR_B_RELOAD_IDX_LSB = 8;
+  localparam int JOB_LFSR_B_RELOAD_IDX_W = CHIP_W;
+  localparam int JOB_SHAPE_ID_LSB = 0;
+  localparam int JOB_SHAPE_ID_W = JOB_ID_W;
+  localparam int JOB_SHAPE_REUSE = 8;
+  localparam int JOB_SHAPE_SIZE_16K = 9;
+  localparam int JOB_SHAPE_K_LSB = 10;
+  localparam int JOB_SHAPE_K_W = K_W;
+  localparam int JOB_SHAPE_NBINS_LSB = 16;
+  localparam int JOB_SHAPE_NBINS_W = NBINS_W;
+  localparam int JOB_SHAPE_EXCL_LSB = 24;
+  localparam int JOB_SHAPE_EXCL_W = EXCL_W;
+  localparam int JOB_SCALE_PROD_SHIFT_LSB = 0;
+  localparam int JOB_SCALE_PROD_SHIFT_W = PROD_SHIFT_W;
+  localparam int JOB_SCALE_PWR_SHIFT_LSB = 8;
+  localparam int JOB_SCALE_PWR_SHIFT_W = PWR_SHIFT_W;
+  localparam int JOB_WINDOW_START_LSB = 0;
+  localparam int JOB_WINDOW_START_W = FFT_AW;
+  localparam int JOB_WINDOW_LEN_LSB = 16;
+  localparam int JOB_WINDOW_LEN_W = FFT_AW + 1;
+  localparam int JOB_THRESH_NOISE_LSB = 0;
+  localparam int JOB_THRESH_NOISE_W = TH_W;
+  localparam int JOB_THRESH_SECOND_LSB = 16;
+  localparam int JOB_THRESH_SECOND_W = TH_W;
+  localparam int JOB_ARM_EN = 0;
+  localparam int JOB_ARM_SEC_IDX_LSB = 1;
+  localparam int JOB_ARM_SEC_IDX_W = SEC_W;
+  localparam int JOB_ARM_CH_LSB = 8;
+  localparam int JOB_ARM_CH_W = CH_W;
+  localparam int JOB_ARM_EPOCH_LSB = 16;
+  localparam int JOB_ARM_EPOCH_W = EPOCH_W;
 
   // Merges a write into an old value under the byte strobes.
   function automatic logic [AXIL_DW-1:0] merge_strobes(input logic [AXIL_DW-1:0] old_value,
@@ -290,10 +453,14 @@ package sgn_regs_pkg;
     return word_addr >= ADDR_CH_STATE && word_addr < CH_STATE_END;
   endfunction
 
+  function automatic logic is_acq_result(input logic [AXIL_AW-1:0] word_addr);
+    return word_addr >= ADDR_ACQ_RESULT0 && word_addr < ACQ_RESULT_END;
+  endfunction
+
   // Every address that answers OKAY, read-only ones included
   function automatic logic addr_mapped(input logic [AXIL_AW-1:0] word_addr);
     logic hit;
-    hit = is_ch_state(word_addr);
+    hit = is_ch_state(word_addr) || is_acq_result(word_addr);
     for (int reg_idx = 0; reg_idx < NUM_RW; reg_idx++) begin
       hit |= (word_addr == RW_ADDR[reg_idx]);
     end
@@ -306,7 +473,9 @@ package sgn_regs_pkg;
           ADDR_AGC_L5_BIN1, ADDR_AGC_L5_BIN2, ADDR_AGC_L5_BIN3, ADDR_AGC_L5_SAT,
           ADDR_AGC_L5_BLANK, ADDR_AGC_L5_POWER, ADDR_CMD, ADDR_CMD_STATUS, ADDR_CODE_ADDR,
           ADDR_CODE_DATA_HI, ADDR_DMA_STATUS, ADDR_RING_SIZE_LOG2, ADDR_WR_PTR, ADDR_REC_DROP,
-          ADDR_LOOP_CTRL, ADDR_PROF_CMD, ADDR_MEAS_CMD, ADDR_MEAS_STATUS, ADDR_MEAS_OVERRUN:
+          ADDR_LOOP_CTRL, ADDR_PROF_CMD, ADDR_MEAS_CMD, ADDR_MEAS_STATUS, ADDR_MEAS_OVERRUN,
+          ADDR_ACQ_STATUS, ADDR_ACQ_UNBROKEN, ADDR_ACQ_PUSH_DROP, ADDR_ACQ_JOBS_DONE,
+          ADDR_ACQ_REQ_LO, ADDR_ACQ_REQ_HI, ADDR_JOB_PUSH:
       hit = 1'b1;
       default: ;
     endcase

@@ -1,6 +1,7 @@
 // Status bits, interrupts and the read multiplexer of the register block.
 module sgn_regs_status
   import sgn_pkg::*;
+  import sgn_acq_pkg::*;
   import sgn_regs_pkg::*;
 (
     input logic i_clk,
@@ -28,6 +29,8 @@ module sgn_regs_status
     input logic         [            31:0] i_agc_seq,
     input dma_status_t                     i_dma_status,
     input meas_status_t                    i_meas_status,
+    input acq_status_t                     i_acq_status,
+    input acq_rec_t                        i_acq_last_rec,
 
     // INTERRUPTS
     input  logic [IRQ_W-1:0] i_irq_set,
@@ -44,6 +47,8 @@ module sgn_regs_status
   logic               time_lost_nxt;
   logic               event_drop_r;
   logic               event_drop_nxt;
+  logic               acq_full_r;
+  logic               acq_full_nxt;
   logic               stalled_r;
   logic [  IDX_W-1:0] idx_seen_r;
   logic [       15:0] sample_hi_r;
@@ -82,6 +87,12 @@ module sgn_regs_status
       event_drop_nxt = 1'b0;
     end
     event_drop_nxt |= i_event_drop;
+
+    acq_full_nxt = acq_full_r;
+    if (i_wr_valid && i_wr_addr == ADDR_ACQ_STATUS && clear_bits[ACQ_STATUS_FULL]) begin
+      acq_full_nxt = 1'b0;
+    end
+    acq_full_nxt |= i_irq_set[IRQ_ACQ_FULL];
   end
 
   always_ff @(posedge i_clk) begin
@@ -91,12 +102,14 @@ module sgn_regs_status
       irq_r <= 1'b0;
       time_lost_r <= 1'b0;
       event_drop_r <= 1'b0;
+      acq_full_r <= 1'b0;
     end else begin
       irq_status_r <= irq_status_nxt;
       irq_enable_r <= irq_enable_nxt;
       irq_r <= |(irq_status_nxt & irq_enable_nxt);
       time_lost_r <= time_lost_nxt;
       event_drop_r <= event_drop_nxt;
+      acq_full_r <= acq_full_nxt;
     end
   end
 
@@ -127,6 +140,11 @@ module sgn_regs_status
       sample_hi_r <= i_sample_idx[IDX_W-1:32];
     end
   end
+
+  // ACQUISITION RESULT WORDS
+  logic [ACQ_RESULT_REGS-1:0][AXIL_DW-1:0] acq_result;
+
+  assign acq_result = {i_acq_last_rec.body, i_acq_last_rec.hdr};
 
   // READ MULTIPLEXER
   // Each part returns zero outside its own addresses, so the two merge by OR.
@@ -176,10 +194,26 @@ module sgn_regs_status
         rd_value[31:16] = i_meas_status.set_num;
       end
       ADDR_MEAS_OVERRUN: rd_value = AXIL_DW'(i_meas_status.overrun);
+      ADDR_ACQ_STATUS: begin
+        rd_value[ACQ_STATUS_QUEUED_LSB+:ACQ_STATUS_QUEUED_W] = i_acq_status.queued;
+        rd_value[ACQ_STATUS_BUSY] = i_acq_status.busy;
+        rd_value[ACQ_STATUS_FROZEN] = i_acq_status.frozen;
+        rd_value[ACQ_STATUS_FULL] = acq_full_r;
+        rd_value[ACQ_STATUS_CAP_NUM_LSB+:ACQ_STATUS_CAP_NUM_W] = i_acq_status.cap_num;
+      end
+      ADDR_ACQ_UNBROKEN:
+      rd_value[ACQ_UNBROKEN_COUNT_LSB+:ACQ_UNBROKEN_COUNT_W] = i_acq_status.unbroken;
+      ADDR_ACQ_PUSH_DROP: rd_value = i_acq_status.push_drop;
+      ADDR_ACQ_JOBS_DONE: rd_value = i_acq_status.jobs_done;
+      ADDR_ACQ_REQ_LO: rd_value = i_acq_status.req_map[31:0];
+      ADDR_ACQ_REQ_HI: rd_value = AXIL_DW'(i_acq_status.req_map[NUM_CHANNELS-1:32]);
       default: ;
     endcase
     if (is_ch_state(i_rd_addr)) begin
       rd_value = AXIL_DW'({i_ch_state[i_rd_addr[2+:CH_W]].run, i_ch_state[i_rd_addr[2+:CH_W]].tag});
+    end
+    if (is_acq_result(i_rd_addr)) begin
+      rd_value = acq_result[i_rd_addr[2+:ACQ_RESULT_IDX_W]];
     end
   end
 
@@ -191,6 +225,8 @@ module sgn_regs_status
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
   a_event_drop_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event_drop |=> event_drop_r);
+  a_acq_full_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_irq_set[IRQ_ACQ_FULL] |=> acq_full_r);
 `endif
 
 endmodule

@@ -462,7 +462,9 @@ package sgn_pkg;
   localparam int IRQ_DUMP_LOST = 5;
   localparam int IRQ_STALL = 6;
   localparam int IRQ_AGC = 7;
-  localparam int IRQ_W = 8;
+  localparam int IRQ_ACQ_DONE = 8;
+  localparam int IRQ_ACQ_FULL = 9;
+  localparam int IRQ_W = 10;
 
   // RECORDS
   typedef enum logic [7:0] {
