@@ -162,15 +162,36 @@ and the records depend on them.
 * BOC side-peak lock is caught by counting dumps where very-early or very-late
   power exceeds the prompt, and corrected through the one-epoch code offset.
 
-Acquisition (planned)
----------------------
+Acquisition
+-----------
 
 The L1/E1 acquisition engine resamples the conditioned L1 stream to 4.096
 MSa/s into a 65,536-sample capture ring that records while no job runs. One
 radix-2^2 single-path delay-feedback FFT of up to 16,384 points is shared by
 the forward and inverse transforms. Jobs run on the newest unbroken samples,
-so a 21-bin, 10 ms GPS C/A search is timed from the job push and fits in
-about 1.72 M cycles plus pipeline fill.
+so a 21-bin, 10 ms GPS C/A search is timed from the job push.
+
+* The ring keeps a capture number and a count of unbroken samples. A job
+  freezes it. A job that finds the ring frozen by the previous job with
+  enough samples runs on the same data, which is how reuse jobs share one
+  capture. Otherwise the ring records again from a fresh start, and the job
+  waits for its samples.
+* The FFT stages advance only on valid samples, and the registers between
+  them always move. A frame's output therefore leaves the pipeline while the
+  next frame enters. The job streams the replica, then forward and inverse
+  frames in the order F0 F1 I0 F2 I1 over all bins, and a flush frame at the
+  end. The forward frames of the next bin keep the pipeline busy while the
+  last inverse frames of a bin drain.
+* An inverse frame starts only when its reorder bank is complete, which costs
+  one pipeline depth before the first and the last inverse frame of a job. The
+  frame after a bin's first inverse frame waits until the previous bin's
+  window has been scanned, so the scan never meets the accumulator's
+  read-modify-write.
+* The accumulator is a one-port RAM of double-width words holding lags l and
+  l + N/2, which are neighbours in the bit-reversed output order, so one read
+  and one write serve two lags. The peak search reads the window in natural lag
+  order after the bin's last frame, one lag a cycle, and keeps the second peak
+  and the noise outside the exclusion zone in one pass.
 
 Records and DMA
 ---------------

@@ -792,13 +792,16 @@ capture number (16 bits, wrapping) and the tag of the newest sample written.
 * While recording, every resampled sample is written at the write pointer,
   the pointer advances and ``u`` increments, saturating at 65,536. A restart
   of the resampler sets ``u`` to 0 and increments the capture number.
-* While frozen, resampled samples and restarts are ignored, so the frozen
-  contents stay unbroken.
-* Recording resumes only when a job ends and no other job waits (see Jobs).
-  Resuming sets ``u`` to 0 and increments the capture number, because the
-  frozen time is a break.
+* While frozen, resampled samples and the restarts of counted gaps are
+  ignored, so the frozen contents stay unbroken. A time-lost gap while frozen
+  sets ``u`` to 0, because sample indices after it no longer give the time of
+  the frozen samples, so no job taken later uses them.
+* Recording resumes when a job ends and nothing waits, when a job is taken
+  that does not run on the frozen data, and when a stale request is dropped and
+  nothing else waits (see Jobs). Resuming sets ``u`` to 0 and increments the
+  capture number, because the frozen time is a break.
 * With ``ACQ_CTRL.ENABLE`` clear the ring records nothing and ``u`` is 0.
-  After reset the ring records with ``u`` = 0 and capture number 0.
+  After reset ``ENABLE`` is clear and the capture number is 0.
 
 Every sample held in the ring belongs to the capture number in force when it
 was written, so the newest ``u`` samples are one unbroken capture.
@@ -817,28 +820,37 @@ their values.
 
 A narrow request carries a channel, the channel's tag and a complete job. It
 sets the channel's bit in a 60-bit request map and replaces any request of that
-channel still waiting. A host command accepted for a channel clears its bit.
-When no job runs and ``ACQ_CTRL.ENABLE`` is set, the lowest requested channel
-is taken first, and the host queue otherwise. A narrow request whose tag
-differs from the channel's tag when it is taken is dropped, with no search and
-no record.
+channel still waiting. A host ASSIGN, ARM or STOP accepted for a channel
+clears its bit, and other host commands leave it. When no job runs and
+``ACQ_CTRL.ENABLE`` is set, a job is taken. Requested channels are taken in
+round-robin order, starting after the channel taken last. When requests and
+queued host jobs both wait, the two sources alternate, starting with a request.
+A narrow request whose tag differs from the channel's tag when it is taken is
+dropped, with no search and no record.
 
 Let ``L = K x N``. A job takes its data as follows:
 
-* If the ring is frozen and ``u >= L``, the job starts at once on the frozen
-  data, which have not changed since the previous job, and its record carries
-  ``REUSED``.
-* Otherwise, if the ring is frozen, recording resumes and the job waits.
-* A job waiting, or one that finds the ring recording, freezes the ring and
-  starts as soon as ``u >= L``. It carries ``WAITED`` if it had to wait for
-  samples.
+* A job pushed with ``reuse`` that finds the ring frozen with ``u >= L``
+  starts at once on the frozen data, which have not changed since the previous
+  job, and its record carries ``REUSED``.
+* Any other job that finds the ring frozen resumes recording.
+* A job that finds the ring recording waits until ``u >= L``, then freezes the
+  ring and starts. It carries ``WAITED`` if it had to wait for samples.
 * A job pushed with ``reuse`` carries ``REUSE_REQ``. Without ``REUSED`` it was
   run on fresh data as a normal job.
 
-The job's data are the L newest samples ``d_0`` (oldest) to ``d_(L-1)``, and
-every result carries the capture number. When the job ends, the ring stays
-frozen if a request or a queued job is waiting at that cycle, and recording
-resumes otherwise.
+So reuse jobs share one capture when they are queued before the job that
+freezes it ends, and every other job runs on samples recorded after it was
+taken, apart from the newest ones already held. The job's data are the L newest
+samples ``d_0`` (oldest) to ``d_(L-1)``, and every result carries the capture
+number. When the job ends, the ring stays frozen if a request or a queued job
+is waiting at that cycle, and recording resumes otherwise.
+
+Clearing ``ENABLE`` does not stop a running job, and a job taken while it is
+clear waits until it is set again. The host keeps ``ACQ_IF``, ``ACQ_RS_RATE``
+and ``ACQ_RS_PERIOD`` unchanged while a job waits or runs. A job that waits
+for samples which never come (a time-lost gap or a restart every few
+milliseconds) waits until they do.
 
 Search arithmetic
 ~~~~~~~~~~~~~~~~~
@@ -891,8 +903,11 @@ accumulated surface and ``W = excl``:
 * the noise sum and count are the sum and number of those same lags.
 
 The job's result is the bin with the largest peak (the lowest bin on ties).
-It is detected when ``peak * noise_cnt * 16 > th_noise * noise_sum`` and
-``peak * 256 > th_second * second``.
+It is detected when ``noise_sum > 0``, ``peak * noise_cnt * 16 > th_noise *
+noise_sum`` and ``peak * 256 > th_second * second``. A window of ``2W + 1``
+lags or fewer has no noise lags and never detects. A code shorter than the
+frame repeats in it, and so does its peak, so the window must then span one
+code period.
 
 FFT
 ~~~
@@ -944,15 +959,20 @@ frame, in 48.16 fixed point, together with the code period at that Doppler:
             - (((L - p) * ACQ_RS_PERIOD) >> 8)                 (mod 2^64)
    period = period0 - ((f * per_aid) >>> 32)                  (mod 2^40)
 
-A job with ``arm_en`` set whose result is detected arms its channel through
-the sequencer port of the command arbiter with that target and period, the
-job's epoch and secondary index, carrier rate ``ACQ_IF + f``, code rate
-``code_rate0 + ((f * TLP_AID_L1) >>> 32)`` and no code offset. If the channel's
-tag differs from the job's tag when the result is ready, no arm is sent and the
-record carries ``STALE``. The arbiter discards the arm as well if the tag
-changes before it is written. ``per_aid`` is ``period0 * 2^32 / f_c`` with
-``f_c`` the carrier frequency in ``2^-32`` cycle per sample (for example
-156,724,663 for the 1 ms C/A code at 61.38 MSa/s).
+A job with ``arm_en`` set whose result is detected arms its channel through the
+sequencer port of the command arbiter with that target and period, the job's
+epoch and secondary index, carrier rate ``ACQ_IF + f``, code rate ``code_rate0
++ ((f * TLP_AID_L1) >>> 32)`` and no code offset. If the channel's tag differs
+from the job's tag when the result is ready, no arm is sent and the record
+carries ``STALE``, whether or not the job detected. A channel number above 59
+counts as stale. If a time-lost gap is marked after the job's data were frozen
+and before its arm is presented to the arbiter, no arm is sent and the record
+carries ``TIME_LOST``, because the sample index no longer gives the time of the
+data. An arm already presented is held until the arbiter takes it.
+The arbiter discards the arm as well if the tag changes before it is written.
+``per_aid`` is ``period0 * 2^32 / f_c`` with ``f_c`` the carrier frequency in
+``2^-32`` cycle per sample (for example 156,724,663 for the 1 ms C/A code at
+61.38 MSa/s).
 
 Every job that runs presents one acquisition record, and its words 0 to 7 also
 appear in ``ACQ_RESULT0`` to ``ACQ_RESULT15`` (sequence number zero). The job
@@ -964,14 +984,15 @@ Timing
 
 A job first transforms the replica, then streams its frames through the one
 pipeline back to back in the order ``F0 F1 I0 F2 I1 ...`` over all bins, with
-the forward frames of the next bin following those of the current one. An
-inverse frame waits only until the bank of the reorder buffer that it reads is
-complete, which costs one pipeline depth before the first and the last inverse
-frame of a job, and the first inverse frame of a bin waits until the previous
-bin's window has been searched. A job therefore takes about ``(2 + 2 x nbins x
-K) x N`` cycles once its data are held. The C/A search of 21 bins with K = 10
-and N = 4,096 must finish in under 2,000,000 cycles from the push when the ring
-already holds 10 ms.
+the forward frames of the next bin following those of the current one, and
+ends with a flush frame. An inverse frame waits only until the bank of the
+reorder buffer that it reads is complete, which costs one pipeline depth
+before the first and the last inverse frame of a job. The frame after the
+first inverse frame of a bin waits until the previous bin's window has been
+searched. A job therefore takes about ``(2 + 2 x nbins x K) x N`` cycles plus
+the final window search once its data are held. The C/A search of 21 bins with
+K = 10 and N = 4,096 must finish in under 2,000,000 cycles from the push when
+the ring already holds 10 ms and no other job runs or waits.
 
 Records
 -------
@@ -1057,7 +1078,7 @@ Measurement channel record (2 units), header bits 63:48 the set number:
 
 Acquisition record (2 units), header bits 55:48 the job identifier and bits
 63:56 the flags (0 ``DETECTED``, 1 ``ARMED``, 2 ``REUSE_REQ``, 3 ``REUSED``,
-4 ``NARROW``, 5 ``STALE``, 6 ``WAITED``). The channel and tag are those of
+4 ``NARROW``, 5 ``STALE``, 6 ``WAITED``, 7 ``TIME_LOST``). The channel and tag are those of
 the job's arm, or 0xFF and 0 for a job without one.
 
 .. list-table::
@@ -1795,9 +1816,11 @@ Where requests meet
    * - narrow request for a channel whose request still waits
      - The new request replaces the old one.
    * - narrow request and ``JOB_PUSH`` in the same cycle
-     - Both are taken. The narrow request runs first if both wait when the
-       engine is free.
-   * - host command and narrow request for one channel in the same cycle
+     - Both are taken. When both wait as the engine becomes free, the source
+       not taken last goes first (a request after reset), and a stale request
+       that is dropped counts as a turn of the requests.
+   * - host ASSIGN, ARM or STOP and narrow request for one channel in the same
+       cycle
      - The command clears the channel's request bit, so the request is lost.
    * - ASSIGN, ARM or STOP of a channel whose arming job runs
      - The job's tag no longer matches, so no arm is sent and the record

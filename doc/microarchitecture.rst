@@ -151,6 +151,11 @@ It passes the slot bus to every engine and decodes the command RAM writes.
      - ``i_code_we``, ``i_code_addr``, ``i_code_wdata``, ``o_code_wready``
      - host code RAM write; taken in a cycle where ``o_code_wready`` is high
    * - 
+     - ``i_acq_rd``, ``i_acq_addr``, ``o_acq_ready``, ``o_acq_valid``,
+       ``o_acq_data``
+     - acquisition read port of the code RAM (see Resampler, ring and
+       replica)
+   * - 
      - ``o_dump_valid[e]``, ``o_dump[e]``, ``i_dump_pop[e]``
      - head of each engine's dump FIFO
    * - 
@@ -725,22 +730,660 @@ arm of a job and the record writer for its result.
 FFT
 ~~~
 
-.. FFT SECTION
+``sgn_fft_r22`` is a single-path delay-feedback pipeline of seven radix-2^2
+stages, with natural order in and bit-reversed order out. Stage s works on
+blocks of ``L = 16,384 / 4^s`` points. Its BF2I has a feedback delay of L/2
+samples, its BF2II one of L/4, and a twiddle rotation follows the BF2II in
+every stage but the last. For 4,096 points stage 0 passes its samples
+through with its own register depth, so both sizes have the same latency.
+
+Each stage advances its position counter and its delay lines on valid
+samples only. The registers between and inside the stages always move and
+carry a valid, a clear and a size bit with every sample, so a clear restarts
+each stage as it passes, and the samples ahead of it finish under the old
+alignment. Sample k after a clear (from 0) pushes out position ``(k + 1) mod
+N``, which is marked valid from k = N - 1 on. We note two consequences:
+
+* A valid input reaches the output 40 cycles later: an input register, six
+  cycles in each of stages 0 to 5, two in stage 6 and an output register
+  (``a_latency`` in ``sgn_fft_r22``).
+* The last sample of a flush frame also pushes out position 0 of the flush
+  frame, so F frames and a flush give ``F x N + 1`` valid outputs. The extra
+  one carries ``o_first`` and is discarded with the flush frame.
+
+A BF2I difference ``h(a0 - a2)`` covers -2^15 to +2^15, one value more than
+16 bits hold, and the specification does not saturate it. The BF2I results
+and both delay lines of a stage therefore carry 17 bits per component, and
+the BF2II saturates back to 16.
+
+Delay lines above 4,096 bits sit in ``sgn_ram_sp`` with 68-bit words of two
+samples. The even sample of a pair reads the word of the next pair and the
+odd sample writes the pair before its own, so the one port serves a sample
+every cycle. The read word goes into a register and is held until both of
+its samples have passed, so bubbles of any length are allowed. Smaller delay
+lines are valid-enabled shift registers.
+
+The exponent ``n x (0, 2, 1, 3)[q]`` of a sample, with q its output quarter
+and n its offset in the quarter, is kept as a running sum beside the
+position. It is folded into the first octant and looked up in an
+eighth-wave table of ``L/8 + 1`` entries holding the 15-bit magnitudes of
+``rint(2^14 cos)`` and ``rint(2^14 sin)``, and the octant then swaps and
+negates them. The tables are case ROMs in ``sgn_fft_twiddle.sv``, written
+by ``sgn_fft_twiddle_gen.py``. The generator checks that the fold gives the
+specified twiddle for every exponent of every stage and that no value lies
+within 10^-6 of a rounding tie, so the table does not depend on the
+floating-point library. ``--check`` compares the committed file with its
+output. The rotation registers the fold, the table, the signs, the four
+16 x 16 products, the two 32-bit sums, and the rounding with saturation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - L
+     - BF2I delay
+     - BF2II delay
+     - delay storage
+     - twiddle table
+     - cycles
+   * - 0
+     - 16,384
+     - 8,192
+     - 4,096
+     - 4 + 2 ``fakeram7_2048x39``
+     - 2,049 entries
+     - 6
+   * - 1
+     - 4,096
+     - 2,048
+     - 1,024
+     - 2 ``fakeram7_2048x39`` + 2 ``fakeram7_256x256``
+     - 513 entries
+     - 6
+   * - 2
+     - 1,024
+     - 512
+     - 256
+     - 1 + 1 ``fakeram7_256x256``
+     - 129 entries
+     - 6
+   * - 3
+     - 256
+     - 128
+     - 64
+     - 1 ``fakeram7_64x256`` + flops, 2,176 bits
+     - 33 entries
+     - 6
+   * - 4
+     - 64
+     - 32
+     - 16
+     - flops, 1,632 bits
+     - 9 entries
+     - 6
+   * - 5
+     - 16
+     - 8
+     - 4
+     - flops, 408 bits
+     - 3 entries
+     - 6
+   * - 6
+     - 4
+     - 2
+     - 1
+     - flops, 102 bits
+     - none
+     - 2
+
+The macros are the ones the ``sgn_ram_sp`` rule picks for 68-bit words,
+half as many words as the delay has samples, 13 in all.
 
 Resampler, ring and replica
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. FRONT SECTION
+The resampler, the ring and the replica generator are the front of the
+acquisition engine. The resampler and the ring run all the time, while the
+replica generator works only at the start of a job, when ``sgn_acq_xcorr``
+transforms the code frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - latency
+   * - ``sgn_acq_resampler``
+     - a sample leaves 5 cycles after the word that ends it, and
+       ``o_restart`` 5 cycles after the restart word
+   * - ``sgn_acq_capture``
+     - counters, write pointer and newest tag change in the cycle after the
+       sample, and ``o_rd_smp`` follows ``i_rd_en`` by ``CAP_RD_LAT`` (2)
+       cycles and holds until the next read
+   * - ``sgn_acq_codegen``
+     - the first replica sample is valid in the cycle after ``i_start`` for
+       an LFSR code, and 2 cycles after the first word fetch is taken for a
+       memory code
+
+Resampler
+^^^^^^^^^
+
+``sgn_acq_resampler`` takes a word in every cycle if need be. Both phase adds
+are made in the cycle the word arrives, so each word carries its own
+settings and its tag (``rho`` after the add and the carry) down the pipeline,
+and a register write applies from the next word taken. The stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - word
+     - restart decision, ``theta`` and ``rho`` adds
+   * - 1
+     - the four mix products, from the carrier table at ``theta[31:28]``
+       before the add
+   * - 2
+     - ``mi`` and ``mq``
+   * - 3
+     - running sums, cleared after a word with the carry
+   * - 4
+     - requantizer and output registers
+
+A restart is owed after reset and for as long as ``i_enable`` is low, and the
+next word taken pays it. A word with ``i_gap`` restarts on its own. The
+restart flag travels down the pipeline with its word, so ``o_restart`` leaves
+in stream order. A sample of the old run still in the pipeline therefore
+reaches the ring before the restart, and ``o_restart`` never shares a cycle
+with ``o_valid``, because a restart word cannot carry. The requantizer rounds
+in 17 bits, which holds the rounding term of every shift code, so codes 13 to
+15 follow the same formula as 1 to 12.
+
+Ring
+^^^^
+
+``sgn_acq_capture`` keeps the 65,536 samples in one ``sgn_ram_sp`` of
+16,384 words of 32 bits, with sample address ``a`` in byte ``a mod 4`` of
+word ``a / 4``. We do not read and rewrite a word for every sample. The
+samples of the word at the write pointer collect in a 32-bit register, and
+the word is written whole when its fourth sample arrives, so the RAM sees one
+write per four samples and no read while recording. The lanes at and above
+the write pointer are still in the RAM, holding the oldest samples of the
+ring. A read of that partial word takes the lanes below the write pointer
+from the register and the others from the RAM.
+
+* Writes happen only while recording and reads only while frozen, so the
+  single port needs no arbiter. Reads are allowed from the cycle after
+  ``i_freeze`` (``o_frozen`` high), one per cycle.
+* ``i_freeze`` acts in its own cycle. A sample or restart in that cycle is
+  not recorded.
+* ``i_release`` clears ``u`` and increments the capture number, and recording
+  resumes in the next cycle. It must come only while the ring is frozen, and
+  never together with ``i_freeze``.
+* A restart while recording clears ``u`` and increments the capture number.
+  The restart after reset counts too, so the first samples after reset
+  belong to capture number 1.
+* With ``i_enable`` low, ``u`` is held at zero and nothing is written. The
+  write pointer and the frozen state are kept.
+
+Because nothing waits on a read-modify-write, the ring takes a sample in
+every cycle, although the resampler at 4.096 MSa/s delivers one about every
+90 cycles.
+
+Replica
+^^^^^^^
+
+``sgn_acq_codegen`` delivers one sample per cycle while ``i_ready`` is high.
+The fraction is kept one step ahead with its carry in a register, so a
+consumed sample steps the chip index and the LFSR pair from flops and not
+through the 32-bit adder. The LFSR step, the stage mask and the reloads at
+chip 0 and at ``reload_idx`` are those of ``sgn_code_gen``. ``o_neg`` is the
+chip bit, inverted when ``boc`` is set and bit 31 of the fraction is set.
+
+A memory code is read into a buffer of three 64-bit words. Words are fetched
+in order from ``mem_base``, and the fetch returns to ``mem_base`` after word
+``len_m1 / 64``, whenever fewer than three words are held or in flight. The
+buffer rides over the engines' read-ahead reads (20 cycles of every 64) and
+over the short last word of a period. After a word is used up, the two
+words left hold at least 65 chips, so for a code of 128 chips or more
+``o_valid`` stays high once the first word has arrived, unless host code RAM
+writes take nearly every free cycle. A shorter code can leave gaps.
+``i_start`` empties the buffer, and a word returning in the start cycle is
+dropped because it belongs to the previous code.
+
+Code RAM acquisition port
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``sgn_code_ram`` and ``sgn_corr_array`` carry a read port for the replica
+generator. It takes the cycles that neither an engine read nor a host write
+uses, so the engines' schedule is unchanged. The engines take each word in
+the cycle after their own read, which leaves the shared read data free for
+an acquisition word in any other cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - description
+   * - ``i_acq_rd``, ``i_acq_addr``
+     - read request and word address, taken in a cycle where
+       ``o_acq_ready`` is high
+   * - ``o_acq_ready``
+     - high in a cycle with no engine read and no host write
+       (``o_code_wready`` high and ``i_code_we`` low)
+   * - ``o_acq_valid``, ``o_acq_data``
+     - the word, one cycle after the request was taken, on the read data
+       shared with the engines
 
 Frame schedule, accumulator and peak
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. BACK SECTION
+``sgn_acq_xcorr`` keeps the FFT busy for a whole job. Its frame schedule,
+``sgn_acq_sched``, issues one sample per cycle of the frames below, and a
+descriptor queue (kind, bin, k, first and last frame of the bin, bank)
+tells the output side what each frame leaving the FFT is. With ``M = nbins
+x K`` and frame ``j = bin x K + k`` the order is
+
+::
+
+   C  F(0) F(1) I(0) F(2) I(1) ... F(M-1) I(M-2) I(M-1)  Z
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame
+     - FFT input
+     - output
+   * - C, code
+     - replica from ``sgn_acq_codegen`` as ``(+-127, 0)``, with gaps while it
+       has no sample
+     - code spectrum RAM at its position
+   * - F(j), forward
+     - ring samples ``d_(kN+m)`` wiped by the bin NCO
+     - product with S, to reorder bank ``j mod 2`` at ``bitrev(position)``
+   * - I(j), inverse
+     - bank ``j mod 2`` in natural order, as ``(yr, -yi)``
+     - power, to ``sgn_acq_accum`` with lag ``bitrev(position)``
+   * - Z, zero
+     - N zeros
+     - discarded
+
+A frame's output leaves the FFT while the next frame enters, so forward
+frames run two ahead of inverse frames. While I(j) reads bank ``j mod 2``,
+F(j+1) fills the other bank. Frames follow back to back except at three
+waits:
+
+* I(j) starts only when bank ``j mod 2`` holds all of F(j)'s products. This
+  costs the FFT and product latency before I(0) and I(M-1) and nothing
+  elsewhere, because F(j+1) lies between F(j) and I(j).
+* The frame after the first inverse frame of bin b > 0 waits until the last
+  power value of bin b-1 has been sent and ``i_scan_busy`` is low. That
+  frame pushes bin b's first surface into the accumulator. Only position 0
+  comes out earlier, and the accumulator holds it in a register.
+* A job of one frame (M = 1) places a zero frame between F(0) and I(0),
+  because F(0)'s output needs a following frame to leave the FFT.
+
+``o_busy`` rises in the cycle after ``i_start``. It falls when every frame
+issued has shown its position 0 at the FFT output and the last power value of
+the last bin has been sent. The flush frame's position 0 is the last valid
+output of the job (see FFT), so the next job's clear finds the FFT empty.
+
+For the C/A search (N = 4,096, M = 210) the frames take ``422 x 4,096 =
+1,728,512`` cycles. Each of the 22 waits adds about 50 cycles: the FFT
+latency of 40, the power or product stages and, at a bin gate, the
+accumulator's last write before the scan. ``make test-acq_target`` checks
+the whole job against the budget of the specification.
+
+Sample pipelines
+^^^^^^^^^^^^^^^^
+
+Every kind of input reaches the FFT at the same stage, so frames of different
+kinds follow each other without a gap or an overlap. The FFT output cannot
+stall, so every stage after it moves on every valid sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - input side
+     - output side
+   * - 0
+     - issue: code handshake, bank read, NCO phase
+     - FFT output, descriptor taken at position 0
+   * - 1
+     - ``o_cap_rd``, ``o_cap_addr``, bank data
+     - registered, S written (C) or read (F)
+   * - 2
+     - bank data registered
+     - S data, squares (I)
+   * - 3
+     - ring sample (``CAP_RD_LAT`` = 2)
+     - S registered, power sum
+   * - 4
+     - ring sample registered
+     - four 16 x 16 products, power shift and clamp to ``o_pw_*``
+   * - 5
+     - wipe-off products
+     - ``pr`` and ``pi``
+   * - 6
+     - ``o_fft_valid``, ``o_fft_data``
+     - rounding constant added
+   * - 7
+     -
+     - shift and clamp, bank write at ``bitrev(position)``
+
+The bin rate ``w_b`` is built from ``(b - floor(nbins / 2)) x step`` (8 x 32
+bits), the centre, four 16 x 16 partial products with ``ACQ_RS_PERIOD`` and
+two sums that keep product bits 55:24. A negative ``f_b`` read as unsigned
+is 2^32 too large, so ``ACQ_RS_PERIOD`` is subtracted at bit 32. The rate of
+bin 0 is computed at the start and that of bin b+1 when bin b's first forward
+frame starts, so each is ready a frame early. The NCO phase is zero at the
+first sample of a bin and adds ``w_b`` after every forward sample of the bin,
+which gives ``psi = j x w_b`` across its K frames.
+
+Accumulator
+^^^^^^^^^^^
+
+The surface of a bin sits in one ``sgn_ram_sp`` of 8,192 x 48 bits. Word
+``l mod N/2`` holds lag l in bits 23:0 for ``l < N/2`` and in bits 47:24
+otherwise. Output positions 2i and 2i+1 of an inverse frame carry lags
+``bitrev(2i)`` and ``bitrev(2i) + N/2``, so a word is read for the first lag
+of the pair and written after the second:
+
+* The low lag reads its word, except in frame 0 of a bin, and is held in a
+  register. The RAM keeps the read data until the next read, so the pair
+  may be split by any number of idle cycles.
+* The high lag registers the old word, the next stage forms both saturating
+  sums, and the stage after writes the word.
+* A write is held one cycle when a low lag reads in its slot. Reads never
+  come in consecutive cycles and completed pairs are at least two cycles
+  apart, so one held write is enough and the stream is taken every cycle.
+
+The scan of a bin is due from the last value of its final frame (lag N-1) and
+starts once that frame's last write is done. It reads one lag per cycle from
+``ws`` to ``ws + wl - 1`` and presents each value two cycles after its read.
+``i_win_start`` and ``i_win_len`` must be the effective window of the
+specification, and they are taken when the scan starts. ``o_scan_busy`` is
+high from the cycle after the final value until the last read data leave.
+
+Peak
+^^^^
+
+``sgn_acq_peak`` searches each window as it streams past, without a second
+pass. With p the running peak and W the exclusion half-width, it keeps the
+sets below, each as a maximum, a 38-bit sum and a count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - lags
+     - update
+   * - prefix
+     - more than W below the current lag
+     - a delay line takes each value at depth W and hands it to the prefix
+       W + 1 lags later
+   * - before
+     - below ``p - W``
+     - a copy of the prefix taken when p moves
+   * - after
+     - above ``p + W``
+     - emptied when p moves, and fed from W + 1 lags after p on
+
+The peak moves only on a strictly larger value, which keeps the lowest lag on
+ties. After the last lag the second peak is the larger maximum of before and
+after, and the noise sum and count are their sums. The best bin takes a
+bin's result only when its peak is strictly larger, and bins arrive in
+order, so the lowest bin wins ties. After the last bin the two detection
+tests run over five stages: 16 x 16 partial products, two stages of sums,
+compares split into 27-bit halves, and their combination. ``o_done`` pulses
+eight cycles after the last lag of the last bin, and ``o_result`` is loaded
+with it and held until the next ``o_done``.
+
+Memories and checks
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - shape
+     - placed on
+     - access
+   * - code spectrum, ``u_xcorr.u_spec``
+     - 16,384 x 32 (``fft_word_t``)
+     - 8 ``fakeram7_2048x39``
+     - written by the code frame's output, read by forward outputs
+   * - reorder banks, ``u_xcorr.g_bank[b].u_bank``
+     - 2 x 16,384 x 32
+     - 8 ``fakeram7_2048x39`` per bank
+     - written by forward outputs, read by inverse inputs, never both in one
+       cycle
+   * - surface, ``u_accum.u_ram``
+     - 8,192 x 48
+     - 8 ``fakeram7_2048x39``
+     - pair reads and writes, then the scan
+   * - descriptor queue, ``u_xcorr.u_frames`` (``sgn_fifo``)
+     - 4 x 15
+     - flops
+     - at most two frames between the FFT input and output
+
+A 4,096-point job uses words 0 to 4,095 of each RAM and 2,048 words of the
+surface. The assertions at the end of the modules check that the descriptor
+queue neither overflows nor underflows, that a bank is never read and
+written in one cycle or completed twice before it is read, that an inverse
+frame starts only on a complete bank, that accumulation and the scan never
+overlap, that the pairs arrive low lag first, that at most one write is
+held, and that the frame counts are complete when a job ends.
 
 Jobs and results
 ~~~~~~~~~~~~~~~~
 
-.. CONTROL SECTION
+``sgn_acq_ctrl`` runs one job at a time. It takes the job from
+``sgn_acq_queue`` (host queue and narrow requests), gets the ring into the
+state the job needs, starts the correlator and the peak search, and then
+computes the arm in ``sgn_acq_arm``, sends it and presents the record. Every
+step of the sequence is a state of one machine, and the ring pulses, the
+start and the arm valid are decoded from its register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - action
+     - next
+   * - ``S_IDLE``
+     - take a job when ``ENABLE`` is set and the queue offers one
+     - ``S_FETCH``
+   * - ``S_FETCH``
+     - load the job, or drop a stale request
+     - ``S_PREP`` or ``S_IDLE``
+   * - ``S_PREP``
+     - register L, ``ws`` and ``wl``, clear the flags
+     - ``S_DECIDE``
+   * - ``S_DECIDE``
+     - frozen with ``u >= L`` and ``reuse``: ``REUSED``. Frozen otherwise:
+       release, ``WAITED``. Recording with ``u >= L``: freeze. Recording
+       otherwise: ``WAITED``
+     - ``S_LATCH``, ``S_RELEASE``, ``S_FREEZE`` or ``S_WAIT``
+   * - ``S_RELEASE``
+     - release pulse
+     - ``S_WAIT``
+   * - ``S_WAIT``
+     - wait until the recording ring holds L unbroken samples
+     - ``S_FREEZE``
+   * - ``S_FREEZE``
+     - freeze pulse
+     - ``S_LATCH``
+   * - ``S_LATCH``
+     - check ``u >= L`` on the frozen ring and register the data of the job
+     - ``S_START``, or ``S_WAIT`` if the check fails
+   * - ``S_START``
+     - start pulse to ``sgn_acq_xcorr`` and ``sgn_acq_peak``
+     - ``S_RUN``
+   * - ``S_RUN``
+     - wait for the peak result and for the correlator to go idle
+     - ``S_ARM``
+   * - ``S_ARM``
+     - arm arithmetic, then the tag check
+     - ``S_SEND`` or ``S_REC``
+   * - ``S_SEND``
+     - ARM on the arbiter's sequencer port until it is accepted
+     - ``S_REC``
+   * - ``S_REC``
+     - load the record once the output register is free
+     - ``S_IDLE``
+
+The freeze is a registered pulse, so the ring may record one more sample
+after the decision. The data of the job are therefore taken in ``S_LATCH``
+from the frozen ring, not from the cycle of the decision: the base address
+``wptr - L`` of ``d_0``, the tag ``(n_last, rho_last)`` of the newest sample
+and the capture number. ``ACQ_RS_PERIOD``, ``ACQ_IF`` and ``TLP_AID_L1`` are
+copied in the same cycle, and the correlator and the arm use the copies, so a
+register write during the job cannot split it between two settings. A
+time-lost that lands in the freeze cycle clears the count, and the count is
+checked again in ``S_LATCH`` for that reason. From ``S_FREEZE`` to the arm
+decision the control watches the time-lost flag of the word tap, delayed in
+``sgn_acq`` so that it meets its own resampler restart, and a time-lost in
+that window withholds the arm. A fresh job with
+enough samples starts six cycles after it is taken, and a reused one five.
+
+The job ends when its record is loaded. If the request map or the queue is
+non-empty in that cycle the ring stays frozen, and otherwise it is released
+in the next cycle. A stale request dropped in ``S_FETCH`` with nothing else
+waiting also releases it. ``ACQ_STATUS.BUSY`` is high from ``S_PREP`` to the load.
+
+Host queue and narrow requests
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The host queue is eight entries in flops, each a job (465 bits) with its
+cycle stamp (33 bits), 3,984 bits in all. A push clamps K and the bin count,
+takes the tag from the channel state and clears ``narrow``. A push to a full
+queue is refused and counted, and ``o_full_pulse`` follows it by a cycle.
+
+A narrow request sets its channel's bit in the 60-bit map and writes the job,
+with its channel, tag and stamp, to a request table of 60 x 498 bits in
+``sgn_ram_2p``. The table sits on eight ``fakeregfile_64x64`` and is written
+by 64-bit lanes with every lane enabled. A request of a channel whose bit is
+set overwrites the entry, which is how a new request replaces an old one. A
+host ASSIGN, ARM or STOP accepted for a channel clears its bit in the same
+cycle (``sgn_top`` forms the clear from the accepted command), so a request
+and such a command for one channel in one cycle leave the bit clear.
+
+Requests are taken in round-robin order. Two priority encoders run side by
+side, one over the bits above the channel taken last and one over the whole
+map, and a registered mask selects the first when it finds a bit. The take
+reads that channel's entry. A request written or cleared for the picked
+channel holds the take back for one cycle. This avoids a read and a write of
+one table address in one cycle, and it lets a clear win. When requests and
+queued jobs both wait, the source not taken last is offered. The entry's tag is
+compared with the channel state as it leaves the table, in the cycle after
+the take, and a stale request goes back to ``S_IDLE`` with no record.
+
+Arm arithmetic
+^^^^^^^^^^^^^^
+
+``sgn_acq_arm`` computes the Doppler ``f`` of the best bin, the target, the
+period and the two rates on one unsigned 32 x 32 multiplier. The multiplier
+registers its operands, then the four 16 x 16 partial products, and sums
+them in three stages of one 32-bit add each. A signed multiplicand (the
+Doppler) takes the other operand off the high word in a last stage, so a
+product can be read six steps after it is issued. Only the bin offset times
+``step`` is signed by signed, and only its low word is used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - multiplier
+     - adders
+   * - 0 (start)
+     - none
+     - bin offset ``b - floor(nbins / 2)``, ``L - p``, low word of
+       ``n_last + 1``
+   * - 1
+     - bin offset x ``step``
+     - high word of ``n_last + 1``
+   * - 2
+     - ``rho_last x ACQ_RS_PERIOD``
+     - none
+   * - 3
+     - ``(L - p) x ACQ_RS_PERIOD``
+     - none
+   * - 7
+     - none
+     - ``f = center + product``
+   * - 8
+     - ``f x per_aid``
+     - carrier rate ``ACQ_IF + f``
+   * - 9
+     - ``f x TLP_AID_L1``
+     - none
+   * - 10 to 12
+     - none
+     - target, low and high words
+   * - 14, 15
+     - none
+     - period, low word and top byte
+   * - 15
+     - none
+     - code rate ``code_rate0 + ((f x aid) >>> 32)``
+
+The results are held from the done pulse, 17 cycles after the start
+(``a_done_after_start``), until the next job. The record carries ``f``, the
+target and the period of every job, detected or not.
+
+Arm and tag
+^^^^^^^^^^^
+
+The tag is compared with the channel state in the cycle the arm arithmetic
+finishes. A job with ``arm_en`` whose channel tag has moved on carries
+``STALE`` whether or not it was detected, and sends nothing. A channel
+number of 60 to 63 has no tag and is treated as stale, so the arbiter never
+sees it. Otherwise a detected job raises the ARM with ``code_ofs`` zero and
+holds it until the arbiter accepts it, and ``ARMED`` is set then. The valid
+is never withdrawn, because the arbiter requires a waiting command to stay.
+A host ASSIGN, ARM or STOP accepted while the arm waits makes the arbiter
+discard it on its own tag check, and the record still shows ``ARMED``.
+
+Records and job time
+^^^^^^^^^^^^^^^^^^^^
+
+The record is built from the job, the peak result and the arm outputs, and
+is loaded into an output register that holds it until ``i_rec_pop``, as in
+the measurement latch. A record still held when the next job ends keeps
+that job in ``S_REC``, so no record is lost. The copy behind
+``ACQ_RESULT0`` to ``ACQ_RESULT15``, ``ACQ_JOBS_DONE`` and the done pulse
+change in the cycle the record is presented.
+
+Every push and request is stamped with a 33-bit cycle counter, and the job
+time is a 33-bit difference, exact below 2^33 cycles. Each queue entry, table
+entry and the running job also count the 2^31-cycle boundaries the counter
+passes after the stamp, up to three. Three boundaries mean more than 2^32
+cycles, and the time then saturates. The difference is taken in two
+registered stages from a second counter that runs three cycles ahead of the
+stamp counter, so the value loaded is the time at presentation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - status field
+     - source
+   * - ``queued``, ``push_drop``, ``req_map``
+     - ``sgn_acq_queue``
+   * - ``busy``, ``jobs_done``
+     - ``sgn_acq_ctrl``
+   * - ``frozen``, ``cap_num``, ``unbroken``
+     - ``sgn_acq_capture``
+
+Cases the specification leaves open are resolved as follows:
+
+* A stale request dropped at the end of a job leaves the ring frozen, because
+  the request was waiting when the job ended. The next job then reuses the
+  frozen data if they are long enough.
+* A job waiting for samples while ``ENABLE`` is clear keeps waiting, because
+  ``u`` stays 0. It starts after ``ENABLE`` is set again.
+* A push or a request in the cycle the record is loaded does not count as
+  waiting, so the ring is released.
 
 Memories
 --------
@@ -799,7 +1442,8 @@ for narrow fields only. On flops the lane bits are spread to a bit mask.
      - 2 ``fakeram7_2048x39`` side by side
      - ``sgn_code_ram`` reads engine e's word w at read-ahead cycle
        ``CODE_RD_CYCLE0 + 2e + w``, and the word is on the broadcast bus in
-       the next cycle. Host writes from ``sgn_regs`` take the other cycles.
+       the next cycle. Host writes from ``sgn_regs`` take the other cycles,
+       and acquisition reads the cycles that a host write leaves free.
    * - dump queue, ``u_dump_collect.g_bank[b].u_ram`` (``sgn_ram_sp``)
      - 2 banks of 32 x 437 (``dump_t``)
      - 2 ``fakeram7_64x256`` per bank

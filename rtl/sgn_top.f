@@ -44,5 +44,21 @@ rtl/host/sgn_regs_status.sv
 rtl/host/sgn_regs.sv
 rtl/host/sgn_meas_latch.sv
 rtl/host/sgn_rec_writer.sv
+// ACQUISITION
+rtl/acq/sgn_acq_resampler.sv
+rtl/acq/sgn_acq_capture.sv
+rtl/acq/sgn_acq_codegen.sv
+rtl/acq/sgn_fft_twiddle.sv
+rtl/acq/sgn_fft_delay.sv
+rtl/acq/sgn_fft_stage.sv
+rtl/acq/sgn_fft_r22.sv
+rtl/acq/sgn_acq_sched.sv
+rtl/acq/sgn_acq_xcorr.sv
+rtl/acq/sgn_acq_accum.sv
+rtl/acq/sgn_acq_peak.sv
+rtl/acq/sgn_acq_queue.sv
+rtl/acq/sgn_acq_arm.sv
+rtl/acq/sgn_acq_ctrl.sv
+rtl/acq/sgn_acq.sv
 // TOP
 rtl/top/sgn_top.sv

@@ -304,6 +304,7 @@
 #define SGN_ACQ_FLAG_NARROW    (1u << 4)
 #define SGN_ACQ_FLAG_STALE     (1u << 5)
 #define SGN_ACQ_FLAG_WAITED    (1u << 6)
+#define SGN_ACQ_FLAG_TIME_LOST (1u << 7)
 
 #define SGN_TAP_VE 0u
 #define SGN_TAP_E  1u

@@ -11,6 +11,7 @@ module sgn_acq_capture
     input  logic     [    IDX_W-1:0] i_idx,
     input  logic     [         31:0] i_phase,
     input  logic                     i_restart,
+    input  logic                     i_time_lost,
     input  logic                     i_freeze,
     input  logic                     i_release,
     output logic                     o_frozen,
@@ -39,6 +40,7 @@ module sgn_acq_capture
   logic write;
   logic restart;
   logic release_take;
+  logic lost_held;
   logic frozen_r;
   logic [CAP_CNT_W-1:0] unbroken_r;
   logic [CAP_CNT_W-1:0] unbroken_base;
@@ -51,7 +53,11 @@ module sgn_acq_capture
   assign write = i_valid && recording;
   assign restart = i_restart && recording;
   assign release_take = i_release && frozen_r;
-  assign unbroken_base = (restart || release_take) ? '0 : unbroken_r;
+
+  // A time-lost gap still clears the count while frozen, and in the freeze
+  // cycle as well, because the frozen samples no longer have a known time.
+  assign lost_held = i_time_lost && (frozen_r || i_freeze);
+  assign unbroken_base = (restart || release_take || lost_held) ? '0 : unbroken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -197,6 +203,11 @@ module sgn_acq_capture
   a_restart_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_valid && i_restart))
   else $error("sgn_acq_capture sample and restart in one cycle");
+
+  a_lost_clears_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frozen_r && i_time_lost |=> unbroken_r == '0)
+  else $error("sgn_acq_capture time-lost while frozen kept the unbroken count");
 
   a_unbroken_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unbroken_r <= UNBROKEN_MAX)

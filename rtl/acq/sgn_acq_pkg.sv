@@ -47,6 +47,11 @@ package sgn_acq_pkg;
   localparam int PERIOD_W = PERIOD_INT_W + TGT_FRAC_W;  // 24.16
   localparam int ACQ_REC_UNITS = 2;
 
+  // JOB TIME
+  localparam int JOB_TIME_W = 32;
+  localparam int STAMP_W = JOB_TIME_W + 1;  // cycle stamp of a push or request
+  localparam int WRAP_W = 2;  // 2^31-cycle boundaries passed since the stamp, saturating
+
   typedef struct packed {
     logic signed [ACQ_SMP_W-1:0] i;
     logic signed [ACQ_SMP_W-1:0] q;
@@ -56,6 +61,24 @@ package sgn_acq_pkg;
     logic signed [FFT_DW-1:0] re;
     logic signed [FFT_DW-1:0] im;
   } fft_word_t;
+
+  // Frames of the correlation schedule. A descriptor follows each frame from
+  // the FFT input to its output.
+  typedef enum logic [1:0] {
+    FRAME_CODE = 2'd0,
+    FRAME_FWD  = 2'd1,
+    FRAME_INV  = 2'd2,
+    FRAME_ZERO = 2'd3
+  } acq_frame_e;
+
+  typedef struct packed {
+    acq_frame_e kind;
+    logic [BIN_W-1:0] bin;
+    logic [K_W-2:0] k;
+    logic bin_first;  // frame 0 of its bin
+    logic bin_last;  // frame K-1 of its bin
+    logic bank;  // reorder bank, frame number modulo 2
+  } acq_frame_t;
 
   // Replica code of a job.
   typedef struct packed {
@@ -116,6 +139,7 @@ package sgn_acq_pkg;
   localparam int ACQ_FLAG_NARROW = 4;
   localparam int ACQ_FLAG_STALE = 5;  // the channel's tag moved on, no arm
   localparam int ACQ_FLAG_WAITED = 6;  // the ring had to record more samples first
+  localparam int ACQ_FLAG_TIME_LOST = 7;  // time-lost after the freeze, no arm
 
   // An acquisition result record as the controller hands it over. The
   // writer fills in the sequence number.

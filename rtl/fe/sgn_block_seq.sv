@@ -34,7 +34,8 @@ module sgn_block_seq
     output logic                          o_word_valid,
     output logic       [       IDX_W-1:0] o_word_idx,
     output band_smp_t                     o_word_smp,
-    output logic                          o_word_gap
+    output logic                          o_word_gap,
+    output logic                          o_word_lost
 );
 
   localparam int IDX_LO_W = 24;
@@ -597,6 +598,7 @@ module sgn_block_seq
   assign o_word_idx   = word_idx_r;
   assign o_word_smp   = word_smp_r.l1;
   assign o_word_gap   = word_gap_r;
+  assign o_word_lost  = word_lost_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -634,6 +636,8 @@ module sgn_block_seq
   a_pending_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !pending_valid_r |-> (pending_cnt_r == '0) && !pending_lost_r);
+  a_word_lost_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_word_lost |-> o_word_valid && o_word_gap);
 
   // Buffer states
   a_one_filling :

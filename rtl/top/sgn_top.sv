@@ -1,6 +1,7 @@
 // Top level of the Seine-GNSS baseband.
 module sgn_top
   import sgn_pkg::*;
+  import sgn_acq_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -174,6 +175,32 @@ module sgn_top
   logic rec_drop_pulse;
   logic [IRQ_W-1:0] irq_set;
 
+  // ACQUISITION
+  acq_cfg_t acq_cfg;
+  logic acq_push;
+  acq_job_t acq_push_job;
+  acq_status_t acq_status;
+  acq_rec_t acq_last_rec;
+  logic acq_rec_valid;
+  acq_rec_t acq_rec;
+  logic acq_rec_pop;
+  logic word_valid;
+  logic [IDX_W-1:0] word_idx;
+  band_smp_t word_smp;
+  logic word_gap;
+  logic word_lost;
+  logic acq_done_pulse;
+  logic acq_full_pulse;
+  logic acq_arm_valid;
+  seq_cmd_t acq_arm;
+  logic acq_arm_ready;
+  logic acq_clear_valid;
+  logic acq_cram_rd;
+  logic [CODE_AW-1:0] acq_cram_addr;
+  logic acq_cram_ready;
+  logic acq_cram_valid;
+  logic [CODE_DW-1:0] acq_cram_data;
+
   // SAMPLE CAPTURE AND CROSSING
   sgn_fe_capture u_fe_capture (
       .i_fe_clk  (i_fe_clk),
@@ -249,23 +276,25 @@ module sgn_top
       // STATUS.TIME_LOST is kept sticky from the pulse.
       .o_time_lost       (),
       // verilator lint_on PINCONNECTEMPTY
-      .o_meas_done       (meas_done)
+      .o_meas_done       (meas_done),
+      .o_word_valid      (word_valid),
+      .o_word_idx        (word_idx),
+      .o_word_smp        (word_smp),
+      .o_word_gap        (word_gap),
+      .o_word_lost       (word_lost)
   );
 
   // COMMAND ARBITER
-  // The recovery sequencer is not built, so its request port is held idle.
+  // The acquisition engine arms channels through the sequencer port.
   sgn_cmd_arbiter u_cmd_arbiter (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_host_valid   (host_valid),
       .i_host_cmd     (host_cmd),
       .o_host_ready   (host_ready),
-      .i_seq_valid    (1'b0),
-      .i_seq_cmd      ('0),
-      // verilator lint_off PINCONNECTEMPTY
-      // No requester behind these ports yet.
-      .o_seq_ready    (),
-      // verilator lint_on PINCONNECTEMPTY
+      .i_seq_valid    (acq_arm_valid),
+      .i_seq_cmd      (acq_arm),
+      .o_seq_ready    (acq_arm_ready),
       .i_tlp_valid    (tlp_upd_valid),
       .i_tlp_cmd      (tlp_upd),
       .o_tlp_ready    (tlp_upd_ready),
@@ -310,6 +339,11 @@ module sgn_top
       .i_code_addr  (code_addr),
       .i_code_wdata (code_wdata),
       .o_code_wready(code_wready),
+      .i_acq_rd     (acq_cram_rd),
+      .i_acq_addr   (acq_cram_addr),
+      .o_acq_ready  (acq_cram_ready),
+      .o_acq_valid  (acq_cram_valid),
+      .o_acq_data   (acq_cram_data),
       .o_dump_valid (eng_dump_valid),
       .o_dump       (eng_dump),
       .i_dump_pop   (eng_dump_pop),
@@ -410,6 +444,9 @@ module sgn_top
       .i_meas_valid  (meas_rec_valid),
       .i_meas_rec    (meas_rec),
       .o_meas_pop    (meas_rec_pop),
+      .i_acq_valid   (acq_rec_valid),
+      .i_acq_rec     (acq_rec),
+      .o_acq_pop     (acq_rec_pop),
       .i_seq_ev_valid(seq_ev_valid),
       .i_seq_ev      (seq_ev),
       .i_col_ev_valid(col_ev_valid),
@@ -451,6 +488,8 @@ module sgn_top
     irq_set[IRQ_DUMP_LOST] = lost_pulse;
     irq_set[IRQ_STALL] = stall_pulse;
     irq_set[IRQ_AGC] = agc_done;
+    irq_set[IRQ_ACQ_DONE] = acq_done_pulse;
+    irq_set[IRQ_ACQ_FULL] = acq_full_pulse;
   end
 
   // REGISTERS
@@ -498,6 +537,11 @@ module sgn_top
       .o_meas_oneshot    (meas_oneshot),
       .o_meas_index      (meas_index),
       .i_meas_status     (meas_status),
+      .o_acq_cfg         (acq_cfg),
+      .o_acq_push        (acq_push),
+      .o_acq_push_job    (acq_push_job),
+      .i_acq_status      (acq_status),
+      .i_acq_last_rec    (acq_last_rec),
       .o_dma_cfg         (dma_cfg),
       .i_sample_idx      (sample_idx),
       .i_gap_count       (gap_count),
@@ -510,6 +554,47 @@ module sgn_top
       .i_dma_status      (dma_status),
       .i_irq_set         (irq_set),
       .o_irq             (o_irq)
+  );
+
+  // ACQUISITION ENGINE
+  // A host ASSIGN, ARM or STOP accepted for a channel clears its narrow
+  // request. The recovery sequencer that would raise narrow requests is not
+  // built, so the request input is held idle.
+  assign acq_clear_valid = host_valid && host_ready &&
+      ((host_cmd.op == CMD_ASSIGN) || (host_cmd.op == CMD_ARM) || (host_cmd.op == CMD_STOP));
+
+  sgn_acq u_acq (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_word_valid (word_valid),
+      .i_word_idx   (word_idx),
+      .i_word_smp   (word_smp),
+      .i_word_gap   (word_gap),
+      .i_word_lost  (word_lost),
+      .i_cfg        (acq_cfg),
+      .i_aid_l1     (aid_l1),
+      .i_push       (acq_push),
+      .i_push_job   (acq_push_job),
+      .i_ch_state   (ch_state),
+      .i_req_valid  (1'b0),
+      .i_req        ('0),
+      .i_clear_valid(acq_clear_valid),
+      .i_clear_ch   (host_cmd.ch),
+      .o_cram_rd    (acq_cram_rd),
+      .o_cram_addr  (acq_cram_addr),
+      .i_cram_ready (acq_cram_ready),
+      .i_cram_valid (acq_cram_valid),
+      .i_cram_data  (acq_cram_data),
+      .o_arm_valid  (acq_arm_valid),
+      .o_arm        (acq_arm),
+      .i_arm_ready  (acq_arm_ready),
+      .o_rec_valid  (acq_rec_valid),
+      .o_rec        (acq_rec),
+      .i_rec_pop    (acq_rec_pop),
+      .o_last_rec   (acq_last_rec),
+      .o_status     (acq_status),
+      .o_done_pulse (acq_done_pulse),
+      .o_full_pulse (acq_full_pulse)
   );
 
 endmodule
