@@ -7,6 +7,13 @@ changes, and the budgets) and kept only faults that it could show with a
 failing case. Each fault below gives that case, its severity, the fix taken
 into the architecture and the test that covers it.
 
+The acquisition engine was reviewed again when it was specified in detail.
+DR-21 was found while its frame schedule was designed. DR-22 to DR-35 come
+from a review that read only the requirements, the architecture note and the
+interface specification, worked cases through the ring rules, the schedule,
+the fixed-point ranges and the arm arithmetic, and recomputed the C/A search
+budget (about 1,733,000 cycles).
+
 Findings
 --------
 
@@ -120,8 +127,12 @@ Findings
        bin has the same conflict.
      - low
      - A bubble of one pipeline depth before those frames, about 0.01% of the
-       search budget.
-     - not built yet
+       search budget. As built, the frames of consecutive bins are
+       interleaved, so the bubble falls before the first and the last inverse
+       frame of a job, and each inverse frame waits for its bank to be
+       complete (see DR-21).
+     - ``test-acq_surface`` (surfaces and records bit-exact for K = 1, 2 and
+       10), ``test-fft``
    * - DR-11
      - Reuse jobs J1 and J2 with a narrow job between them. J2 combines 8,192
        fresh samples with 32,768 samples from before J1, 4.7 ms older, sums
@@ -130,7 +141,8 @@ Findings
      - The capture keeps a capture number and a count of unbroken samples. A
        reuse job that does not fit runs as a normal job and says so, and
        every result carries the capture number.
-     - not built yet
+     - ``test-acq_jobs`` (a narrow request between a job and a reuse job),
+       ``test-top_acq_cold``
    * - DR-12
      - A job that waits for K x N new samples can never meet the C/A search
        target, because the wait alone is 3.68 M cycles and the processing
@@ -139,7 +151,7 @@ Findings
      - The capture RAM records as a ring while idle, and a job starts at once
        on the newest unbroken samples. The target is timed from the job push
        with at least 10 ms already captured.
-     - not built yet
+     - ``test-acq_target``
    * - DR-13
      - The measurement latches code and carrier at index X, but C/N0 and lock
        flags are read when the record is built, up to 100 ms later and after
@@ -230,3 +242,121 @@ built yet are also listed in the known issues.
        every unit, and every earlier unit, has an OKAY response;
        allocation uses a separate internal pointer.
      - ``test-top_dma_commit``, ``test-top_dma``, ``test-host``
+   * - DR-21
+     - The FFT stages advance only on valid samples, so a frame's output
+       leaves only while the next frame enters. A bin with K = 1 processed on
+       its own never completes, because the frame after F0 would be I0, which
+       needs F0's output. With bins interleaved, the peak scan of bin b would
+       read the accumulator while the first inverse frame of bin b + 1 writes
+       it.
+     - high
+     - The frames of all bins form one sequence F0 F1 I0 F2 I1 with a flush
+       frame at the end of the job. An inverse frame waits until its reorder
+       bank is complete, and the frame after a bin's first inverse frame waits
+       until the previous bin's scan is done.
+     - ``test-acq_surface`` (K = 1 jobs of several bins), ``test-acq_target``
+   * - DR-22
+     - Jobs are queued, so the ring is frozen, and a time-lost gap follows.
+       Every later narrow job finds the ring frozen with enough samples, runs
+       on data from before the gap and arms channels at a target stepped
+       across a gap of unknown length.
+     - high
+     - A time-lost while frozen clears the unbroken count, so no later job
+       uses those samples. A time-lost between the freeze and the arm
+       withholds the arm and flags the record ``TIME_LOST``.
+     - ``test-acq_jobs`` (time-lost case)
+   * - DR-23
+     - A normal job queued behind others runs on the frozen capture of the
+       job before it, and a queue that never empties keeps the ring frozen,
+       so a retry searches the same old samples again.
+     - medium
+     - Only a job pushed with ``reuse`` runs on a frozen ring. Any other job
+       resumes recording and waits for fresh samples.
+     - ``test-acq_jobs``
+   * - DR-24
+     - Counted gaps every few milliseconds restart the resampler, so a 10 ms
+       job never collects its samples, waits forever and blocks every job
+       behind it.
+     - medium
+     - None yet. Listed in the known issues.
+     - none
+   * - DR-25
+     - The ring rules contradicted each other: a waiting job froze the ring
+       and then waited for samples that a frozen ring cannot record.
+     - medium
+     - The rules were rewritten: a job that finds the ring recording waits
+       for L samples and then freezes it.
+     - ``test-acq_jobs``
+   * - DR-26
+     - Narrow requests taken lowest channel first, always ahead of the host
+       queue, can starve high channels and the host without bound.
+     - medium
+     - Round-robin over the request map, and requests and host jobs
+       alternate when both wait.
+     - ``test-acq_jobs``
+   * - DR-27
+     - Any host command cleared a channel's narrow request, so a routine
+       ``LOOP`` write silently cancelled a recovery.
+     - medium
+     - Only ASSIGN, ARM and STOP clear the request.
+     - The filter in ``sgn_top`` has no test of its own. ``test-acq_jobs``
+       covers the clear at the engine's port.
+   * - DR-28
+     - The code window of a narrow job is given in lags of a capture that is
+       not known when the job is requested, and it cannot wrap around lag 0.
+       A window of 2W + 1 lags or fewer has no noise lags and never detects.
+     - medium
+     - The small window is documented. Windows given as a sample index and
+       converted at the job's start belong with the recovery sequencer.
+     - none; listed in the known issues
+   * - DR-29
+     - The epoch count and secondary index of a job refer to the epoch at a
+       target that the requester cannot know, so after a narrow job they are
+       arbitrary, and an E1 pilot starts with a wrong secondary index.
+     - medium
+     - Secondary sync in the lock monitor corrects the index (DR-06). Not
+       built yet.
+     - none; listed in the known issues
+   * - DR-30
+     - The second peak uses the lag distance without wrap, so a peak at lag 0
+       sees its own shoulder at lag N - 1, and a code that repeats in the
+       frame gives equal peaks.
+     - low
+     - Both make detection conservative. The window rule for repeating codes
+       is documented.
+     - none; listed in the known issues
+   * - DR-31
+     - A job waiting behind a long queue while its channel's 8-bit tag wraps
+       through 256 changes passes the tag check and arms a new satellite.
+     - low
+     - None; 256 tag changes while one job waits are not expected in use.
+     - none; listed in the known issues
+   * - DR-32
+     - ``ENABLE``, ``ACQ_IF`` or the resampler settings changed during a
+       job left the outcome undefined.
+     - low
+     - The control copies the settings when the job's data are taken, and
+       the specification says the host keeps them during a job.
+     - none
+   * - DR-33
+     - With a large power shift the noise lags truncate to zero, so any
+       spike passes both detection tests.
+     - low
+     - Detection also requires a non-zero noise sum. A low noise floor is
+       still biased down by the truncation.
+     - ``test-acq_surface``
+   * - DR-34
+     - The cycle formula and the wait of the first inverse frame of a bin
+       were stated differently in two documents.
+     - low
+     - Both documents now give the frame after that inverse frame as the one
+       that waits.
+     - ``test-acq_target``
+   * - DR-35
+     - Channel numbers 60 to 63 in ``JOB_ARM`` and the sign of ``per_aid`` were
+       undefined, so a front end with an inverted spectrum scales the period
+       the wrong way.
+     - low
+     - Channels above 59 count as stale. ``per_aid`` stays unsigned, which is
+       listed.
+     - none

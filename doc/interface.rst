@@ -843,11 +843,12 @@ So reuse jobs share one capture when they are queued before the job that
 freezes it ends, and every other job runs on samples recorded after it was
 taken, apart from the newest ones already held. The job's data are the L newest
 samples ``d_0`` (oldest) to ``d_(L-1)``, and every result carries the capture
-number. When the job ends, the ring stays frozen if a request or a queued job
-is waiting at that cycle, and recording resumes otherwise.
+number. A job ends when its record is presented to the record writer. When the
+job ends, the ring stays frozen if a request or a queued job is waiting at
+that cycle, and recording resumes otherwise.
 
-Clearing ``ENABLE`` does not stop a running job, and a job taken while it is
-clear waits until it is set again. The host keeps ``ACQ_IF``, ``ACQ_RS_RATE``
+Clearing ``ENABLE`` does not stop a running job, and a job that is waiting
+for samples when it is cleared waits until it is set again. The host keeps ``ACQ_IF``, ``ACQ_RS_RATE``
 and ``ACQ_RS_PERIOD`` unchanged while a job waits or runs. A job that waits
 for samples which never come (a time-lost gap or a restart every few
 milliseconds) waits until they do.
@@ -966,8 +967,8 @@ epoch and secondary index, carrier rate ``ACQ_IF + f``, code rate ``code_rate0
 from the job's tag when the result is ready, no arm is sent and the record
 carries ``STALE``, whether or not the job detected. A channel number above 59
 counts as stale. If a time-lost gap is marked after the job's data were frozen
-and before its arm is presented to the arbiter, no arm is sent and the record
-carries ``TIME_LOST``, because the sample index no longer gives the time of the
+and before its arm is presented to the arbiter, a job that would arm sends no
+arm and its record carries ``TIME_LOST``, because the sample index no longer gives the time of the
 data. An arm already presented is held until the arbiter takes it.
 The arbiter discards the arm as well if the tag changes before it is written.
 ``per_aid`` is ``period0 * 2^32 / f_c`` with ``f_c`` the carrier frequency in
