@@ -751,8 +751,10 @@ the engines (Carrier wipe-off and accumulation). ``bitrev(q)`` reverses the
 Resampler
 ~~~~~~~~~
 
-The resampler takes every conditioned L1 word that the block sequencer indexes,
-with its sample index n, its I and Q (``SMP_W`` bits) and its gap flags. Words
+The resampler takes every conditioned L1 word that the block sequencer writes
+into a block, with its sample index n, its I and Q (``SMP_W`` bits) and the gap
+flags of the gap in front of it. A word discarded before it is written (while
+no block is free after a gap) is part of that gap, as in the markers. Words
 that a later merge discards from the block buffer are included, because their
 index is exact. It keeps a carrier phase ``theta``, a resampling phase ``rho``
 (both 32 bits, wrapping) and two sums. A word with a gap or time-lost, the

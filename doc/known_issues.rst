@@ -18,15 +18,6 @@ built and its tests pass.
      - Not built yet, so the C/A search target (21 bins, 10 ms, under
        2,000,000 cycles) is not measured and DR-10 to DR-12 have no test.
      - none
-   * - Resampler restart after a gap with sequencer discards
-     - After a FIFO overflow the sequencer also discards an arrival and counts
-       it into the gap, so ``EV_GAP`` covers it. The resampler takes that
-       arrival with its value and restarts on it, where the interface
-       restarts it at the marker sample. A job that waits after such a gap
-       then ends on a tag the model does not hold. Its record equals the
-       model once the discarded arrival is fed to it, which the checker
-       reports before it checks the later jobs that way.
-     - ``test-top_acq_queue``
    * - Lock monitor and recovery sequencer
      - Not built yet, so the loss-of-lock and BOC side-peak targets are not
        measured. The rules for DR-16, DR-17 and the lock part of DR-19 are in

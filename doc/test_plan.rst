@@ -716,6 +716,64 @@ specification.
        order.
      - ``test-host``
 
+Acquisition testbenches
+-----------------------
+
+The FFT and the acquisition engine have testbenches of their own. Both are
+checked against NumPy models written from the interface specification:
+``dv/model/sgn_fft.py`` for the transform and ``dv/model/sgn_acq.py`` for the
+resampler, the ring and job rules, the search, the arm and the record. The
+FFT model is itself checked against a one-butterfly-at-a-time transcription of
+the specification and against ``numpy.fft`` within a bound derived from the
+rounding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - checks
+   * - ``test-fft``
+     - The committed twiddle table against its generator, the model against
+       numpy, and ``sgn_fft_r22`` bit-exact against the model for both sizes:
+       impulses, random full-scale frames that saturate, extreme and small
+       frames, replica frames, wiped 4-bit frames and inverse product frames,
+       16 frames back to back per run and again with random bubbles inside
+       and between frames, with a clear and a size change between runs.
+       ``o_first`` and ``o_last`` must fall on positions 0 and N-1, and the
+       output count and latency are checked.
+   * - ``test-acq_model``
+     - Self-test of the acquisition model (every requantization shift, the
+       ring rules, the pack and unpack helpers).
+   * - ``test-acq_surface``
+     - Every lag of every bin of the accumulated surface, read at the
+       accumulator's scan port, and every record and arm command bit-exact
+       for N = 4,096 with K = 1, 2 and 10 and N = 16,384 with K = 1 and 2,
+       LFSR and memory codes with BOC, a non-zero IF, windows beyond N,
+       product and accumulator saturation with tied peaks, and the code RAM
+       port held off.
+   * - ``test-acq_target``
+     - The C/A search of 21 bins, K = 10 and N = 4,096 with 10 ms in the
+       ring, timed from the push to the record by the testbench. It must be
+       under 2,000,000 cycles, and the record's job time must equal the
+       testbench count.
+   * - ``test-acq_jobs``
+     - Host jobs interleaved with reuse jobs and narrow requests (DR-11), a
+       reuse job after the ring resumed, a full queue, a gap followed by a job
+       that must wait for fresh samples, a time-lost gap while the ring is
+       frozen, stale requests and stale arming jobs, a host clear of a
+       request, round-robin requests alternating with host jobs, held
+       records and the K and bin clamps. Flags, capture numbers, order and the
+       data window of every job are checked against the model of the rules.
+   * - ``test-acq_detect``
+     - Double-precision check from the generated signal: C/A and an E1-like
+       BOC memory code at about 45 dB-Hz must be detected with the code phase
+       within a quarter chip and the Doppler within one bin, and absent codes
+       must not be detected.
+
+Not tested yet: channel numbers above 59 in a job, ``ENABLE`` cleared while
+a job runs, a time-lost gap during a job that would not arm, and the
+requantization shifts 0 and 12 in the RTL (the model covers them).
+
 Known failures
 --------------
 
@@ -734,7 +792,7 @@ Not built yet
   without a stalled record writer, which the AXI memory can hold off.
 * Blanking and DC removal across gaps, because the specification does not
   say which part of a gap was conditioned before it was discarded.
-* Lock monitor and acquisition. The rows below belong to these units.
+* Lock monitor. The rows below belong to it.
 
 .. list-table::
    :header-rows: 1

@@ -58,6 +58,21 @@ package sgn_tb_pkg;
   localparam logic [15:0] REG_REC_DROP = 16'h091C;
   localparam logic [15:0] REG_CORR_EN_LO = 16'h0920;
   localparam logic [15:0] REG_CORR_EN_HI = 16'h0924;
+  localparam logic [15:0] REG_ACQ_CTRL = 16'h0C00;
+  localparam logic [15:0] REG_ACQ_IF = 16'h0C04;
+  localparam logic [15:0] REG_ACQ_RS_RATE = 16'h0C08;
+  localparam logic [15:0] REG_ACQ_RS_PERIOD = 16'h0C0C;
+  localparam logic [15:0] REG_ACQ_STATUS = 16'h0C10;
+  localparam logic [15:0] REG_ACQ_UNBROKEN = 16'h0C14;
+  localparam logic [15:0] REG_ACQ_PUSH_DROP = 16'h0C18;
+  localparam logic [15:0] REG_ACQ_JOBS_DONE = 16'h0C1C;
+  localparam logic [15:0] REG_ACQ_REQ_LO = 16'h0C20;
+  localparam logic [15:0] REG_ACQ_REQ_HI = 16'h0C24;
+  localparam logic [15:0] REG_JOB_BASE = 16'h0C40;  // JOB_CODE to JOB_PER_AID
+  localparam logic [15:0] REG_JOB_PUSH = 16'h0C84;
+  localparam logic [15:0] REG_ACQ_RESULT0 = 16'h0CC0;
+  localparam int JOB_REGS = 17;
+  localparam int ACQ_RESULT_REGS = 16;
 
   // RATES
   localparam real FS_HZ = 61.38e6;
@@ -115,6 +130,38 @@ package sgn_tb_pkg;
     int unsigned reload_idx;
   } tb_lfsr_t;
 
+  // HOST VIEW OF ONE ACQUISITION JOB
+  typedef struct {
+    int unsigned id;
+    bit reuse;
+    bit size_16k;
+    int unsigned k;
+    int unsigned nbins;
+    int unsigned excl;
+    int unsigned prod_shift;
+    int unsigned pwr_shift;
+    int center;
+    int step;
+    int unsigned win_start;
+    int unsigned win_len;
+    int unsigned th_noise;
+    int unsigned th_second;
+    bit arm_en;
+    int unsigned ch;
+    int unsigned epoch;
+    int unsigned sec_idx;
+    int unsigned code_rate0;
+    longint unsigned period0;
+    int unsigned per_aid;
+    bit use_mem;
+    bit boc;
+    int unsigned len_m1;
+    int unsigned mem_base;
+    tb_lfsr_t lfsr1;
+    tb_lfsr_t lfsr2;
+    int unsigned code_rate;
+  } tb_acq_job_t;
+
   // SATELLITE
   class sgn_tb_sat;
     string name;
@@ -135,6 +182,7 @@ package sgn_tb_pkg;
     real doppler_hz;
     real doppler_rate_hz;
     real carr_phase0;  // cycles
+    real if_hz;  // front-end IF, on the carrier only
     real cn0_dbhz;
     real amplitude;
     int block_start;  // blockage in samples, empty when stop <= start
@@ -149,6 +197,7 @@ package sgn_tb_pkg;
       bit_epochs = 20;
       block_start = 0;
       block_stop = 0;
+      if_hz = 0.0;
     endfunction
 
     // Code phase in chips, counted from the epoch that starts at chip 0.
@@ -163,7 +212,7 @@ package sgn_tb_pkg;
     function real carr_phase(real k);
       real t;
       t = k / FS_HZ;
-      return carr_phase0 + doppler_hz * t + 0.5 * doppler_rate_hz * t * t;
+      return carr_phase0 + (if_hz + doppler_hz) * t + 0.5 * doppler_rate_hz * t * t;
     endfunction
 
     // Code rate in chips per sample at sample k.

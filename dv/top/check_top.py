@@ -9,6 +9,8 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                 "..", "model"))
 
+import sgn_acq  # noqa: E402
+import sgn_channel  # noqa: E402
 import sgn_loop  # noqa: E402
 import sgn_meas  # noqa: E402
 import sgn_tlp  # noqa: E402
@@ -207,7 +209,9 @@ def build_phases(entries, model, score):
                  int(fields["index_at_issue"])))
         elif kind == "rec":
             try:
-                if words and sgn_meas.is_meas_type(words[0] & 0xFF):
+                if words and (words[0] & 0xFF) == sgn_acq.REC_ACQ:
+                    phase.records.append(AcqRecord(words))
+                elif words and sgn_meas.is_meas_type(words[0] & 0xFF):
                     phase.records.append(sgn_meas.parse_meas_record(words))
                 else:
                     phase.records.append(model.parse_record(words))
@@ -1341,7 +1345,8 @@ OVERRUN_TESTS = {"loop_meas"}
 # Tests whose tracking is compared with the generator's truth. The others
 # are too short for the settling time below, or span data-bit edges on
 # purpose, and compare their records only.
-TRUTH_TESTS = {"loop_ca", "loop_l5", "loop_weak", "loop_e1", "loop_pilot"}
+TRUTH_TESTS = {"loop_ca", "loop_l5", "loop_weak", "loop_e1", "loop_pilot",
+               "acq_arm"}
 
 # A LOOP command lands between the index read before it and the one after,
 # and a dump reaches the loop processor within a few blocks of its sample,
@@ -1411,6 +1416,7 @@ class SatTruth:
         self.cn0 = float(fields["cn0"])
         self.bit_epochs = int(fields["bit_epochs"])
         self.data = [int(bit) for bit in fields["data"]]
+        self.if_hz = float(fields.get("if_hz", 0.0))
 
     def code_phase(self, edge):
         t = edge / FS_HZ
@@ -1420,11 +1426,12 @@ class SatTruth:
 
     def carr_phase(self, edge):
         t = edge / FS_HZ
-        return (self.phase0 + self.doppler * t +
+        return (self.phase0 + (self.if_hz + self.doppler) * t +
                 0.5 * self.doppler_rate * t * t)
 
     def doppler_at(self, edge):
-        return self.doppler + self.doppler_rate * edge / FS_HZ
+        """Carrier frequency at the channel's NCO, IF included."""
+        return self.if_hz + self.doppler + self.doppler_rate * edge / FS_HZ
 
     def data_bit(self, epoch):
         if epoch < 0:
@@ -1924,7 +1931,9 @@ class LoopChecker(Aligner):
                 edge = self.edge_of(header.latched)
                 truth = sat.code_phase(edge)
                 truth_epoch = int(np.floor(truth / sat.code_len))
-                epoch = truth_epoch + ((record.epoch - truth_epoch + 0x8000)
+                # An acquisition arm numbers the epochs from the job's label
+                labelled = record.epoch + run.get("epoch_offset", 0)
+                epoch = truth_epoch + ((labelled - truth_epoch + 0x8000)
                                        % 0x10000) - 0x8000
                 phase_value = (epoch * sat.code_len + record.chip +
                                record.code_frac / 2.0 ** 32)
@@ -2043,6 +2052,697 @@ def loop_invariant_phase(phase, checker):
     return copy_phase
 
 
+# ACQUISITION
+ACQ_TESTS = {"acq_cold", "acq_arm", "acq_queue"}
+MASK32 = (1 << 32) - 1
+MASK48 = (1 << 48) - 1
+SEQ_FIELD = 0xFFFF << 32
+
+# Processing cycles per sample period at the nominal clocks.
+CLK_PER_SAMPLE = 6
+
+# A word reaches the resampler within a few blocks of the sample index read
+# around the host access that placed it, so a push, the ENABLE write or a
+# poll of ACQ_JOBS_DONE is placed within this many sample periods of the
+# indices read around it.
+ACQ_INDEX_MARGIN = 4 * BLOCK_LEN + 64
+
+# The interface's requirement on the C/A search of 21 bins, K = 10 and N =
+# 4,096 pushed when the ring already holds 10 ms.
+ACQ_TIME_LIMIT = 2_000_000
+
+# Truth: code phase within a quarter chip, Doppler within one bin.
+ACQ_CODE_TOL = 0.25
+
+
+class AcqRecord:
+    """One acquisition record as read from the ring."""
+
+    def __init__(self, words):
+        if ((words[0] >> 8) & 0xFF) != sgn_acq.REC_UNITS or len(words) != 8:
+            raise ValueError("acquisition record with %d units" %
+                             ((words[0] >> 8) & 0xFF))
+        self.words = list(words)
+        head = words[0]
+        self.seq = (head >> 32) & 0xFFFF
+        self.ch = (head >> 16) & 0xFF
+        self.tag = (head >> 24) & 0xFF
+        self.job_id = (head >> 48) & 0xFF
+        self.flags = (head >> 56) & 0xFF
+        self.cap_num = (words[1] >> 48) & 0xFFFF
+        self.lag = words[3] & 0x3FFF
+        self.job_time = words[3] >> 32
+        self.n_last = words[4] & MASK48
+        self.rho_last = words[5] & MASK32
+        self.f = sgn_acq.signed32(words[5] >> 32)
+        self.target = words[6]
+        self.period = words[7] & ((1 << 40) - 1)
+
+    def text(self):
+        return ("job %d flags %s cap %d n_last %d rho 0x%08x" %
+                (self.job_id, sgn_acq.flag_text(self.flags), self.cap_num,
+                 self.n_last, self.rho_last))
+
+
+def acq_job_from_regs(regs, tag):
+    """The job a push queues, from the staging registers the host wrote."""
+    def lfsr(first, second):
+        return sgn_acq.LfsrCfg(
+            taps=first & 0xFFFF, init=(first >> 16) & 0xFFFF,
+            stages_m1=second & 0xF, reload_en=(second >> 4) & 1,
+            reload_idx=(second >> 8) & 0x3FFF)
+    code = sgn_acq.AcqCode(
+        src=regs[0] & 1, boc=(regs[0] >> 1) & 1,
+        len_m1=(regs[0] >> 2) & 0x3FFF, mem_base=(regs[0] >> 16) & 0x7FF,
+        lfsr1=lfsr(regs[1], regs[2]), lfsr2=lfsr(regs[3], regs[4]),
+        rate=regs[5])
+    job = sgn_acq.AcqJob(
+        id=regs[6] & 0xFF, reuse=(regs[6] >> 8) & 1,
+        size_16k=(regs[6] >> 9) & 1, k=(regs[6] >> 10) & 0x1F,
+        nbins=(regs[6] >> 16) & 0x7F, excl=(regs[6] >> 24) & 0x1F,
+        prod_shift=regs[7] & 0xF, pwr_shift=(regs[7] >> 8) & 0x1F,
+        center=sgn_acq.signed32(regs[8]), step=sgn_acq.signed32(regs[9]),
+        win_start=regs[10] & 0x3FFF, win_len=(regs[10] >> 16) & 0x7FFF,
+        th_noise=regs[11] & 0xFFFF, th_second=(regs[11] >> 16) & 0xFFFF,
+        arm_en=regs[12] & 1, sec_idx=(regs[12] >> 1) & 0x7F,
+        ch=(regs[12] >> 8) & 0x3F, epoch=(regs[12] >> 16) & 0xFFFF,
+        tag=tag if regs[12] & 1 else 0, code_rate0=regs[13],
+        period0=regs[14] | ((regs[15] & 0xFF) << 32), per_aid=regs[16],
+        code=code)
+    return sgn_acq.clamp_job(job)
+
+
+class AcqInputs:
+    """Host actions of the acquisition tests, by phase."""
+
+    def __init__(self):
+        self.settings = []  # (AcqCfg, index_at_issue, index_done)
+        self.pushes = []  # dicts: job, refused, issue, done, ram
+        self.done = {}  # record count -> (index_before, index_after)
+        self.sats = {}  # job id -> (present, SatTruth)
+        self.results = []  # (records presented, 16 register values)
+        self.aid = sgn_acq.AID_L1_RESET
+
+
+def acq_inputs(entries):
+    phases = {}
+    code_ram = {}
+
+    def get(fields):
+        return phases.setdefault(int(fields.get("p", 0)), AcqInputs())
+
+    for kind, fields, words in entries:
+        if kind == "code":
+            code_ram[int(fields["addr"])] = int(fields["data"], 16)
+        elif kind == "acqcfg":
+            control = int(fields["ctrl"])
+            cfg = sgn_acq.AcqCfg(enable=control & 1,
+                                 rs_shift=(control >> 8) & 0xF,
+                                 if_rate=int(fields["if"]) & MASK32,
+                                 rs_rate=int(fields["rs_rate"]),
+                                 rs_period=int(fields["rs_period"]))
+            get(fields).settings.append((cfg, int(fields["index_at_issue"]),
+                                         int(fields["index_done"])))
+        elif kind == "acqjob":
+            regs = [int(fields["r%d" % r]) for r in range(17)]
+            get(fields).pushes.append({
+                "job": acq_job_from_regs(regs, int(fields["tag"])),
+                "refused": int(fields["refused"]),
+                "issue": int(fields["index_at_issue"]),
+                "done": int(fields["index_done"]), "ram": dict(code_ram)})
+        elif kind == "acqdone":
+            get(fields).done[int(fields["count"])] = (
+                int(fields["index_before"]), int(fields["index_after"]))
+        elif kind == "acqsat":
+            get(fields).sats[int(fields["id"])] = (int(fields["present"]),
+                                                   SatTruth(fields))
+        elif kind == "acqres":
+            get(fields).results.append((int(fields["done"]), words))
+        elif kind == "aid":
+            get(fields).aid = int(fields["l1"])
+    return phases
+
+
+def edge_of_segments(segments, index):
+    offset = None
+    for first, _, segment_offset in segments:
+        if index >= first:
+            offset = segment_offset
+    return index + offset
+
+
+class AcqStreamMixin:
+    """Keeps the aligned segments and the L1 stream of the acquisition
+    records, which reach past the last correlator record."""
+
+    acq_end = 0
+
+    def compare_all(self, fixed, end_index):
+        self.segments = fixed
+        end_index = max(end_index, self.acq_end + BLOCK_LEN)
+        super().compare_all(fixed, end_index)
+        self.acq_streams, self.acq_indices = self.streams(
+            fixed, end_index + 2 * BLOCK_LEN)
+        _, _, self.acq_lost = self.processed(fixed,
+                                             end_index + 2 * BLOCK_LEN)
+
+
+class AcqAligner(AcqStreamMixin, Aligner):
+    pass
+
+
+class AcqLoopChecker(AcqStreamMixin, LoopChecker):
+    """Loop checker whose acquisition runs learn their arm block once the
+    stream is known."""
+
+    def run(self, streams, indices, runs):
+        for run in runs:
+            if run.get("acq_bracket") is not None and streams is not None:
+                place_acq_arm(run, streams[run["cfg"].band], indices,
+                              self.dumps, self.score, self.phase.number)
+                self.label_epochs(run)
+        return super().run(streams, indices, runs)
+
+    def label_epochs(self, run):
+        """The job's epoch count labels the epoch that starts at the
+        target, so the truth's epoch number there gives the offset of the
+        labels. The acquisition check holds the target to a quarter chip of
+        an epoch start."""
+        sat = self.inputs.sats.get((run["ch"], run["tag"]))
+        if sat is None or self.segments is None:
+            return
+        target = run["arm"].target
+        edge = edge_of_segments(self.segments, target >> 16) + \
+            (target & 0xFFFF) / 65536.0
+        truth_epoch = int(round(sat.code_phase(edge) / sat.code_len))
+        run["epoch_offset"] = truth_epoch - run["arm"].epoch
+
+
+def place_acq_arm(run, stream, indices, dumps, score, number):
+    """The ARM of a result reaches the channel at a read-ahead between the
+    polls of ACQ_JOBS_DONE around the record. Each block there is tried, and
+    when they start the channel at different samples, the one whose first
+    dump is the first record of the run is kept."""
+    low, high = run.pop("acq_bracket")
+    first_block = int(np.searchsorted(indices, low - ACQ_INDEX_MARGIN)) \
+        // BLOCK_LEN
+    last_block = int(np.searchsorted(indices, high + ACQ_INDEX_MARGIN)) \
+        // BLOCK_LEN
+    end_block = len(stream.blocks)
+    outcomes = {}
+    for block in range(first_block, min(last_block, end_block - 1) + 1):
+        start = sgn_channel.find_start(stream, run["arm"], run["cfg"], block,
+                                    end_block)[0]
+        outcomes.setdefault(start, block)
+    records = sorted(d.idx for d in dumps
+                     if d.ch == run["ch"] and d.tag == run["tag"])
+    period = run["arm"].period / 65536.0
+    choice = None
+    if len(outcomes) == 1:
+        choice = next(iter(outcomes.values()))
+    elif records:
+        best = min((start for start in outcomes if start is not None),
+                   key=lambda start: abs(int(stream.idx[start]) + period -
+                                         records[0]), default=None)
+        choice = outcomes.get(best)
+    score.check(choice is not None, "phase %d ch %d: the acquisition arm "
+                "starts the channel from a block between the polls around "
+                "its record (%d outcomes)" % (number, run["ch"],
+                                               len(outcomes)))
+    if choice is None:
+        choice = first_block
+    print("phase %d ch %d: acquisition arm seen at block %d (%d starts "
+          "possible in blocks %d to %d)" % (number, run["ch"], choice,
+                                            len(outcomes), first_block,
+                                            last_block))
+    run["issue"] = int(indices[choice * BLOCK_LEN]) - 1024
+
+
+def acq_arm_runs(phase, inputs, score):
+    """Runs of channels armed by a result, from the records that say they
+    were armed. The record's values are compared with the model later."""
+    jobs = {push["job"].id: push["job"] for push in inputs.pushes
+            if not push["refused"]}
+    settings = [cfg for cfg, _, _ in inputs.settings if cfg.enable]
+    records = [r for r in phase.records if isinstance(r, AcqRecord)]
+    for count, record in enumerate(records, start=1):
+        job = jobs.get(record.job_id)
+        if job is None or not job.arm_en or \
+                not record.flags & sgn_acq.FLAG_ARMED or not settings:
+            continue
+        if job.ch not in phase.assigned or count not in inputs.done:
+            score.check(False, "phase %d: the channel %d armed by job %d "
+                        "was assigned and its record polled" %
+                        (phase.number, job.ch, job.id))
+            continue
+        cfg = settings[-1]
+        carr = (cfg.if_rate + record.f) & MASK32
+        arm = sgn_channel.ChanArm(
+            target=record.target, period=record.period, epoch=job.epoch,
+            sec_idx=job.sec_idx,
+            carr_rate=sgn_acq.signed32(carr),
+            code_rate=(job.code_rate0 + ((record.f * inputs.aid) >> 32))
+            & MASK32, code_ofs=0)
+        phase.runs.append({
+            "ch": job.ch, "cfg": phase.assigned[job.ch]["cfg"],
+            "ram": dict(phase.assigned[job.ch]["ram"]), "arm": arm,
+            "tag": (job.tag + 1) & 0xFF, "issue": inputs.done[count][0],
+            "rates": [], "offsets": [], "end": None,
+            "acq_bracket": inputs.done[count]})
+        yield job.ch, (job.tag + 1) & 0xFF
+
+
+class AcqCheck:
+    """Every acquisition record of a phase against the model run on the
+    resampled L1 stream, the job rules and the generator's truth."""
+
+    def __init__(self, phase, inputs, checker, score, test):
+        self.phase = phase
+        self.inputs = inputs
+        self.checker = checker
+        self.score = score
+        self.test = test
+        self.records = [r for r in phase.records if isinstance(r, AcqRecord)]
+        self.what = "phase %d" % phase.number
+
+    def fail(self, text):
+        self.score.check(False, "%s: %s" % (self.what, text))
+
+    # RESAMPLED STREAM
+    def words(self):
+        """L1 words from the one ENABLE write, with their gap flags."""
+        enables = [entry for entry in self.inputs.settings
+                   if entry[0].enable]
+        if len(enables) != 1:
+            self.fail("one ACQ_CTRL write sets ENABLE (%d)" % len(enables))
+            return None
+        self.cfg, issue, done = enables[0]
+        self.enable_bracket = (issue, done)
+        stream = self.checker.acq_streams[0]
+        indices = self.checker.acq_indices
+        count = len(stream.i)
+        gap = np.zeros(count, dtype=bool)
+        gap[1:] = indices[1:count] != indices[:count - 1] + 1
+        gap |= np.asarray(self.checker.acq_lost[:count], dtype=bool)
+        self.all_words = {"idx": indices[:count], "i": stream.i,
+                          "q": stream.q, "gap": gap}
+        return issue, done
+
+    def place_enable(self, issue, done):
+        """Word position of the ENABLE restart. Every candidate between the
+        index reads around the write, with no gap between it and a record,
+        gives that record's rho at its n_last; exactly one must match."""
+        idx = self.all_words["idx"]
+        gap = self.all_words["gap"]
+        low = int(np.searchsorted(idx, issue - ACQ_INDEX_MARGIN))
+        high = int(np.searchsorted(idx, done + ACQ_INDEX_MARGIN))
+        candidates = np.arange(low, high, dtype=np.int64)
+        for record in self.records:
+            last = int(np.searchsorted(idx, record.n_last))
+            if last >= len(idx) or idx[last] != record.n_last:
+                continue
+            if gap[high:last + 1].any():
+                continue
+            rho = ((last - candidates + 1) * self.cfg.rs_rate) & MASK32
+            hits = candidates[rho == record.rho_last]
+            if self.score.check(len(hits) == 1, "%s: exactly one word "
+                                "between the index reads around the ENABLE "
+                                "write restarts the resampler so that job "
+                                "%d ends at rho 0x%08x (%d found)" %
+                                (self.what, record.job_id, record.rho_last,
+                                 len(hits))):
+                print("%s: the resampler restarts at index %d (ENABLE "
+                      "written between %d and %d)" %
+                      (self.what, idx[hits[0]], issue, done))
+                return int(hits[0])
+            return None
+        self.fail("no acquisition record lies in the capture that starts at "
+                  "the ENABLE write")
+        return None
+
+    # JOB RULES
+    def restart_events(self, after):
+        """Indices of the gap and time-lost markers after an index, one
+        restart of the resampler each."""
+        return sorted(r.idx for r in self.phase.records
+                      if hasattr(r, "code") and r.code in (EV_GAP,
+                                                           EV_TIME_LOST)
+                      and r.idx > after)
+
+    def check(self):
+        if not self.records:
+            self.fail("no acquisition record")
+            return
+        placed = self.words()
+        if placed is None:
+            return
+        start = self.place_enable(*placed)
+        if start is None:
+            return
+        self.n0 = int(self.all_words["idx"][start])
+        words = {key: value[start:] for key, value in self.all_words.items()}
+        self.stream_words = words
+        self.samples = sgn_acq.resample(words, self.cfg)
+        accepted = [push for push in self.inputs.pushes if not push["refused"]]
+        self.score.check([r.job_id for r in self.records] ==
+                         [p["job"].id for p in accepted],
+                         "%s: the records follow the accepted pushes in "
+                         "order (%s, pushed %s)" %
+                         (self.what, [r.job_id for r in self.records],
+                          [p["job"].id for p in accepted]))
+        self.replay(accepted)
+        self.check_registers()
+
+    def record_time(self, count):
+        """Sample indices of the polls around the count-th record."""
+        return self.inputs.done.get(count)
+
+    def position_after(self, index):
+        """First resampled sample ending after a word index."""
+        return int(np.searchsorted(self.samples.idx, index, side="right"))
+
+    def replay(self, accepted):
+        samples = self.samples
+        restarts = self.restart_events(self.n0)
+        cap = 1  # the ENABLE restart
+        counted = self.n0  # restarts up to this index are accounted
+        recording = True
+        resume_bracket = None  # polls around the end that resumed the ring
+        previous = None
+        for count, (record, push) in enumerate(zip(self.records, accepted),
+                                               start=1):
+            job = push["job"]
+            what = "%s job %d" % (self.what, job.id)
+            ended = self.record_time(count)
+            if ended is None:
+                self.fail("%s: the record was polled" % what)
+                return
+            if previous is None:
+                # Jobs pushed while ENABLE is clear are taken when it is set
+                take = (max(push["issue"], self.enable_bracket[0]),
+                        max(push["done"], self.enable_bracket[1]))
+            else:
+                before = self.record_time(count - 1)
+                take = before if push["done"] < before[0] else \
+                    (push["issue"], push["done"])
+                if before[0] - ACQ_INDEX_MARGIN <= push["done"] and \
+                        push["issue"] <= before[1] + ACQ_INDEX_MARGIN:
+                    self.fail("%s: pushed too close to the end of the job "
+                              "before to tell whether it waited" % what)
+                    return
+            length = job.length
+            last = samples.find(record.n_last, record.rho_last)
+            if not self.score.check(last is not None, "%s: a resampled sample "
+                                    "of the model has the tag of the newest "
+                                    "sample (n_last %d, rho 0x%08x)" %
+                                    (what, record.n_last, record.rho_last)):
+                samples = self.diagnose(record, what)
+                if samples is None:
+                    return
+                last = samples.find(record.n_last, record.rho_last)
+            first = last - length + 1
+            run_start = int(samples.restart_sample[samples.run[last]])
+            expect_flags = sgn_acq.FLAG_REUSE_REQ if job.reuse else 0
+            if not recording and previous is not None and job.reuse and \
+                    frozen_u >= length:
+                # A reuse job on frozen data that have not changed since the
+                # job before
+                expect_flags |= sgn_acq.FLAG_REUSED
+                self.score.check(
+                    (record.n_last, record.rho_last, record.cap_num) ==
+                    (previous.n_last, previous.rho_last, previous.cap_num),
+                    "%s: reused data end at the same sample with the same "
+                    "capture number as the job before (%s, before %s)" %
+                    (what, record.text(), previous.text()))
+                expect_cap = cap
+            else:
+                if not recording:
+                    # Any other job taken on a frozen ring resumes it, at the
+                    # end of the job before
+                    cap += 1
+                    recording = True
+                    counted = before[1] + ACQ_INDEX_MARGIN
+                    resume_bracket = before
+                capture = run_start
+                exact = True
+                if resume_bracket is not None:
+                    resume_low = self.position_after(resume_bracket[0] -
+                                                     ACQ_INDEX_MARGIN)
+                    resume_high = self.position_after(resume_bracket[1] +
+                                                      ACQ_INDEX_MARGIN)
+                    if run_start < resume_high:
+                        exact = False
+                        capture = max(run_start, resume_low)
+                take_pos = self.position_after(take[0] - ACQ_INDEX_MARGIN)
+                take_end = self.position_after(take[1] + ACQ_INDEX_MARGIN)
+                if take_end - capture < length:
+                    waited = True
+                elif take_pos - capture >= length:
+                    waited = False
+                else:
+                    self.fail("%s: the ring held about its length when the "
+                              "job was taken, so whether it waited is not "
+                              "decided" % what)
+                    return
+                if waited:
+                    expect_flags |= sgn_acq.FLAG_WAITED
+                    if exact:
+                        self.score.check(first == capture, "%s: a job that "
+                                         "waits takes the first %d samples "
+                                         "of the capture (data start %d "
+                                         "samples after it)" %
+                                         (what, length, first - capture))
+                    else:
+                        self.score.check(capture <= first < resume_high,
+                                         "%s: a job that waits takes the "
+                                         "first samples recorded after the "
+                                         "ring resumed" % what)
+                else:
+                    low_index = int(samples.idx[take_pos])
+                    high_index = int(samples.idx[take_end - 1])
+                    self.score.check(take_pos <= last < take_end,
+                                     "%s: the ring freezes when the job is "
+                                     "taken (newest sample %d, %d to %d "
+                                     "allowed)" % (what, record.n_last,
+                                                   low_index, high_index))
+                if not self.score.check(first >= capture, "%s: the data lie "
+                                        "in one unbroken capture" % what):
+                    return
+                newest = int(samples.idx[last])
+                inside = [index for index in restarts
+                          if counted < index <= newest]
+                cap += len(inside)
+                counted = newest
+                recording = False
+                frozen_u = min(last - capture + 1, sgn_acq.RING_DEPTH)
+                expect_cap = cap % (1 << 16)
+            self.check_record(record, push, first, last, expect_flags,
+                              expect_cap, what)
+            self.check_job_time(record, push, ended, expect_flags, what)
+            # The ring stays frozen if the next job was pushed before the end
+            following = accepted[count] if count < len(accepted) else None
+            if following is None or following["issue"] > ended[1]:
+                cap += 1
+                recording = True
+                counted = ended[1] + ACQ_INDEX_MARGIN
+                resume_bracket = ended
+                skipped = [index for index in restarts
+                           if ended[0] - ACQ_INDEX_MARGIN < index <=
+                           ended[1] + ACQ_INDEX_MARGIN]
+                if skipped:
+                    self.fail("%s: a gap at %d falls where the ring resumes "
+                              "after the record" % (what, skipped[0]))
+            previous = record
+
+    def check_record(self, record, push, first, last, flags, cap, what):
+        job = push["job"]
+        data = (self.samples.i[first:last + 1], self.samples.q[first:last + 1])
+        try:
+            result = sgn_acq.search(data, job, self.cfg, push["ram"])
+        except ValueError as error:
+            self.fail("%s: the model cannot run the job (%s)" % (what, error))
+            return
+        if result["detected"]:
+            flags |= sgn_acq.FLAG_DETECTED
+            if job.arm_en:
+                flags |= sgn_acq.FLAG_ARMED
+        arm = sgn_acq.arm(result, job, self.cfg, self.inputs.aid,
+                          record.n_last, record.rho_last)
+        expected = sgn_acq.record_words(job, result, arm, flags, cap,
+                                        record.job_time, record.n_last,
+                                        record.rho_last)
+        seen = list(record.words)
+        seen[0] &= ~SEQ_FIELD
+        names = ("header", "peaks and capture", "noise and bin",
+                 "lag, K and time", "n_last", "rho and Doppler", "target",
+                 "period")
+        wrong = ["%s %016x (model %016x)" % (names[w], seen[w], expected[w])
+                 for w in range(8) if seen[w] != expected[w]]
+        self.score.check(not wrong, "%s: the record equals the model bit for "
+                         "bit%s" % (what, (": " + "; ".join(wrong))
+                                    if wrong else ""))
+        best = result["bins"][result["best"]]
+        print("%s: %s, model %s bin %d lag %d peak %d second %d noise %d/%d" %
+              (what, record.text(), sgn_acq.flag_text(flags), result["best"],
+               best["lag"], best["peak"], best["second"], best["noise_sum"],
+               best["noise_cnt"]))
+        if job.arm_en:
+            self.score.check(record.ch == job.ch and record.tag == job.tag,
+                             "%s: the record carries the channel %d and the "
+                             "tag %d of the job's arm (%d, %d)" %
+                             (what, job.ch, job.tag, record.ch, record.tag))
+        self.check_truth(record, job, what)
+
+    def diagnose(self, record, what):
+        """After a tag the model does not hold: try a resampler that also
+        takes the arrivals the sequencer discarded just before the last gap
+        marker, and restarts on the first of them. When that explains the
+        tag, the failure stays and the later jobs are checked on that
+        stream, so one divergence does not hide the others. The values of
+        those arrivals are known only with conditioning off."""
+        if self.phase.cond[0] & 1 or self.phase.cond[1] & 1:
+            return None
+        words = self.stream_words
+        idx = words["idx"]
+        marks = [g for g in np.flatnonzero(words["gap"]) if g > 0 and
+                 idx[g] <= record.n_last]
+        if not marks:
+            return None
+        g = int(marks[-1])
+        marker = int(idx[g])
+        for extra in range(1, 33):
+            added = np.arange(marker - extra, marker, dtype=np.int64)
+            if added[0] <= idx[g - 1]:
+                break
+            edges = np.array([edge_of_segments(self.checker.segments, int(n))
+                              for n in added])
+            trial = {
+                "idx": np.concatenate([idx[:g], added, idx[g:]]),
+                "i": np.concatenate([words["i"][:g],
+                                     self.checker.samples["l1_i"][edges],
+                                     words["i"][g:]]),
+                "q": np.concatenate([words["q"][:g],
+                                     self.checker.samples["l1_q"][edges],
+                                     words["q"][g:]]),
+                "gap": np.concatenate([words["gap"][:g],
+                                       np.arange(extra) == 0,
+                                       np.zeros(len(idx) - g, dtype=bool)])}
+            samples = sgn_acq.resample(trial, self.cfg)
+            if samples.find(record.n_last, record.rho_last) is not None:
+                self.score.check(False, "%s: the tag is explained if the "
+                                 "resampler also takes the %d arrivals the "
+                                 "sequencer discarded before the marker at "
+                                 "%d, which the gap event counts, and "
+                                 "restarts on the first of them instead of "
+                                 "the marker; the later jobs are checked on "
+                                 "that stream" % (what, extra, marker))
+                self.samples = samples
+                return samples
+        return None
+
+    def check_job_time(self, record, push, ended, flags, what):
+        """The job time counts cycles from the push to the record, which the
+        polls bracket."""
+        low = (ended[0] - push["done"] - ACQ_INDEX_MARGIN) * CLK_PER_SAMPLE
+        high = (ended[1] - push["issue"] + ACQ_INDEX_MARGIN) * CLK_PER_SAMPLE
+        self.score.check(low <= record.job_time <= high, "%s: job time %d "
+                         "cycles lies between the push and the poll that saw "
+                         "the record (%d to %d)" % (what, record.job_time,
+                                                    low, high))
+        job = push["job"]
+        if job.n == 4096 and job.k == 10 and job.nbins == 21 and \
+                not flags & (sgn_acq.FLAG_WAITED | sgn_acq.FLAG_REUSED):
+            self.score.check(record.job_time < ACQ_TIME_LIMIT, "%s: the C/A "
+                             "search of 21 bins and 10 ms on a full ring "
+                             "takes %d cycles, under %d" %
+                             (what, record.job_time, ACQ_TIME_LIMIT))
+            print("%s: %d cycles from push to record" % (what,
+                                                         record.job_time))
+
+    def check_truth(self, record, job, what):
+        present, sat = self.inputs.sats.get(job.id, (None, None))
+        if present is None:
+            self.fail("%s: the log gives the satellite of the job" % what)
+            return
+        detected = bool(record.flags & sgn_acq.FLAG_DETECTED)
+        if present == 0:
+            self.score.check(not detected, "%s: the code %s is not in the "
+                             "sky and is not detected" % (what, sat.name))
+            return
+        if present != 1:
+            return
+        if not self.score.check(detected, "%s: %s is detected" %
+                                (what, sat.name)):
+            return
+        edge = edge_of_segments(self.checker.segments, record.target >> 16) \
+            + (record.target & 0xFFFF) / 65536.0
+        phase = sat.code_phase(edge)
+        error = (phase + sat.code_len / 2.0) % sat.code_len - \
+            sat.code_len / 2.0
+        doppler = record.f * FS_HZ / 2.0 ** 32
+        truth = sat.doppler + sat.doppler_rate * edge / FS_HZ
+        step = abs(job.step) * FS_HZ / 2.0 ** 32
+        print("%s: %s code epoch %.4f chip off, Doppler %.1f Hz for %.1f Hz"
+              % (what, sat.name, error, doppler, truth))
+        self.score.check(abs(error) <= ACQ_CODE_TOL, "%s: the code epoch of "
+                         "%s lies %.3f chip off the truth (tolerance %.2f)" %
+                         (what, sat.name, error, ACQ_CODE_TOL))
+        self.score.check(abs(doppler - truth) <= step, "%s: the Doppler "
+                         "%.1f Hz of %s lies within one bin (%.1f Hz) of the "
+                         "truth %.1f Hz" % (what, doppler, sat.name, step,
+                                            truth))
+
+    def check_registers(self):
+        for done, values in self.inputs.results:
+            if not 1 <= done <= len(self.records):
+                self.fail("ACQ_RESULT read after record %d, which the ring "
+                          "does not hold" % done)
+                continue
+            record = self.records[done - 1]
+            words = [values[2 * w] | (values[2 * w + 1] << 32)
+                     for w in range(8)]
+            expected = list(record.words)
+            expected[0] &= ~SEQ_FIELD
+            self.score.check(words == expected, "%s: ACQ_RESULT0 to "
+                             "ACQ_RESULT15 hold words 0 to 7 of record %d "
+                             "with sequence number 0" % (self.what, done))
+
+
+def sat_of_channel(entries, number, ch):
+    """The last satellite logged for a channel in a phase."""
+    found = None
+    for kind, fields, _ in entries:
+        if kind == "sat" and int(fields.get("p", 0)) == number and \
+                int(fields["ch"]) == ch:
+            found = SatTruth(fields)
+    return found
+
+
+def check_acq_phase(phase, entries, samples, model, score, test, inputs,
+                    acq_in):
+    records = [r for r in phase.records if isinstance(r, AcqRecord)]
+    if test == "acq_arm":
+        loop_in = inputs.get(phase.number, LoopInputs())
+        for ch, tag in acq_arm_runs(phase, acq_in, score):
+            loop_in.sats[(ch, tag)] = sat_of_channel(entries, phase.number,
+                                                     ch)
+        checker = AcqLoopChecker(model, phase, samples, score, test, loop_in)
+    else:
+        checker = AcqAligner(model, phase, samples, score, test)
+    checker.acq_end = max([r.n_last for r in records], default=0)
+    checker.check()
+    if test == "acq_arm":
+        check_invariants(loop_invariant_phase(phase, checker), score)
+    else:
+        check_invariants(phase, score)
+    if not score.check(hasattr(checker, "acq_streams") and
+                       checker.acq_streams is not None,
+                       "phase %d: the aligned L1 stream of the acquisition "
+                       "records is built" % phase.number):
+        return
+    AcqCheck(phase, acq_in, checker, score, test).check()
+
+
 def main():
     if len(sys.argv) != 2:
         print("usage: check_top.py RUN_DIR")
@@ -2070,6 +2770,7 @@ def main():
                 if kind == "test")
     phases = build_phases(entries, model, score)
     inputs = loop_inputs(entries)
+    acq_phases = acq_inputs(entries)
     samples = load_samples(os.path.join(run_dir, "samples.txt"))
 
     for phase in phases:
@@ -2124,7 +2825,11 @@ def main():
             check_arm_gap(phase, events, score)
         if test == "storm":
             check_storm(phase, score)
-        if test in LOOP_TESTS:
+        if test in ACQ_TESTS:
+            check_acq_phase(phase, entries, samples, model, score, test,
+                            inputs, acq_phases.get(phase.number,
+                                                   AcqInputs()))
+        elif test in LOOP_TESTS:
             checker = LoopChecker(model, phase, samples, score, test,
                                   inputs.get(phase.number, LoopInputs()))
             checker.check()

@@ -15,6 +15,31 @@ localparam logic [15:0] REG_MEAS_CMD = 16'h0A10;
 localparam logic [15:0] REG_MEAS_STATUS = 16'h0A14;
 localparam logic [15:0] REG_MEAS_OVERRUN = 16'h0A18;
 localparam int PROF_REGS = 9;
+
+// ACQUISITION ENGINE
+localparam logic [31:0] JOB_MASKS[JOB_REGS] = '{
+    32'h07FF_FFFF,
+    32'hFFFF_FFFF,
+    32'h003F_FF1F,
+    32'hFFFF_FFFF,
+    32'h003F_FF1F,
+    32'hFFFF_FFFF,
+    32'h1F7F_7FFF,
+    32'h0000_1F0F,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'h7FFF_3FFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_3FFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'h0000_00FF,
+    32'hFFFF_FFFF
+};
+localparam int ACQ_STATUS_FULL = 6;
+localparam logic [31:0] CA_JOB_RATE = 32'h3FF0_0000;  // 1023 chips in 4,096 samples
+localparam int unsigned CA_PERIOD_SAMPLES = 61380;  // 1 ms at 61.38 MSa/s
+localparam int unsigned CA_PER_AID = 156_724_663;
 localparam logic [31:0] PROF_MASKS[PROF_REGS] = '{
     32'h001F_FFFF,
     32'h001F_FFFF,
@@ -50,6 +75,7 @@ class sgn_top_env;
   int meas_headers = 0;
   int meas_channel_records = 0;
   logic [7:0][63:0] meas_recs[$];  // measurement records in ring order, zero-padded
+  logic [7:0][63:0] acq_recs[$];  // acquisition records in ring order
   int records_total = 0;
   int seq_expected = -1;
   int seq_jumps = 0;
@@ -387,8 +413,8 @@ class sgn_top_env;
     target = longint'((start_edge - real'(offset_estimate)) * TWO_POW_16);
     period = longint'(real'(sat.code_len) / rate * TWO_POW_16);
     code_rate = longint'(rate * TWO_POW_32);
-    carr_rate = longint'((sat.doppler_hz + sat.doppler_rate_hz * start_edge / FS_HZ) / FS_HZ *
-                         TWO_POW_32);
+    carr_rate = longint'((sat.if_hz + sat.doppler_hz + sat.doppler_rate_hz * start_edge / FS_HZ) /
+                         FS_HZ * TWO_POW_32);
     addrs.push_back(REG_ARM_TARGET_FRAC);
     values.push_back(32'(target & 16'hFFFF));
     addrs.push_back(REG_ARM_TARGET_LO);
@@ -473,7 +499,7 @@ class sgn_top_env;
     longint carr_rate;
     longint code_rate;
     sat = sat_by_ch[ch];
-    carr_rate = longint'(sat.doppler_hz / FS_HZ * TWO_POW_32) + carr_delta;
+    carr_rate = longint'((sat.if_hz + sat.doppler_hz) / FS_HZ * TWO_POW_32) + carr_delta;
     code_rate = longint'(sat.code_rate(real'(now_index)) * TWO_POW_32) + code_delta;
     addrs.push_back(REG_UPD_CARR_RATE);
     values.push_back(32'(carr_rate));
@@ -656,6 +682,7 @@ class sgn_top_env;
       header = u_mem.peek(ring_base + 40'(rd_ptr), written);
       unit_count = int'(header[15:8]);
       if (!written || !((header[7:0] == REC_CORR && unit_count == 2) ||
+                        (header[7:0] == REC_ACQ && unit_count == 2) ||
                         (header[7:0] == REC_EVENT && unit_count == 1) ||
                         (header[7:0] == REC_MEAS_HDR && unit_count == 1) ||
                         (header[7:0] == REC_MEAS_CH && unit_count == 2))) begin
@@ -709,6 +736,10 @@ class sgn_top_env;
       padded = '0;
       foreach (words[w]) padded[w] = words[w];
       meas_recs.push_back(padded);
+    end else if (words[0][7:0] == REC_ACQ) begin
+      logic [7:0][63:0] padded;
+      foreach (words[w]) padded[w] = words[w];
+      acq_recs.push_back(padded);
     end else begin
       ch = int'(words[0][55:48]);
       event_records[ch] = event_records.exists(ch) ? event_records[ch] + 1 : 1;
@@ -817,7 +848,7 @@ class sgn_top_env;
     logic [31:0] enable;
     reg_read(REG_IRQ_STATUS, status);
     reg_read(REG_IRQ_ENABLE, enable);
-    check(irq == ((status & enable & 32'hFF) != 0), $sformatf(
+    check(irq == ((status & enable & 32'h3FF) != 0), $sformatf(
           "%s: o_irq %0b with status %h enable %h", when, irq, status, enable));
   endtask
 
@@ -1113,32 +1144,33 @@ class sgn_top_env;
   // Truth of the satellite a channel tracks, for the checker's comparison of
   // the measurement records.
   function void note_sat(int ch);
-    sgn_tb_sat sat;
+    note($sformatf("sat p=%0d ch=%0d %s", phase, ch, sat_text(sat_by_ch[ch])));
+  endfunction
+
+  function string sat_text(sgn_tb_sat sat);
     string bits;
-    sat  = sat_by_ch[ch];
     bits = "";
     foreach (sat.data[i]) bits = {bits, sat.data[i] ? "1" : "0"};
-    note($sformatf(
-         {
-           "sat p=%0d ch=%0d name=%s band=%0d code_len=%0d chip_hz=%.17e carrier_hz=%.17e ",
-           "delay=%.17e doppler=%.17e doppler_rate=%.17e carr_phase0=%.17e cn0=%.17e ",
-           "bit_epochs=%0d data=%s"
-         },
-         phase,
-         ch,
-         sat.name,
-         sat.band,
-         sat.code_len,
-         sat.chip_hz,
-         sat.carrier_hz,
-         sat.delay_chips,
-         sat.doppler_hz,
-         sat.doppler_rate_hz,
-         sat.carr_phase0,
-         sat.cn0_dbhz,
-         sat.bit_epochs,
-         bits
-         ));
+    return $sformatf(
+        {
+          "name=%s band=%0d code_len=%0d chip_hz=%.17e carrier_hz=%.17e delay=%.17e ",
+          "doppler=%.17e doppler_rate=%.17e carr_phase0=%.17e cn0=%.17e bit_epochs=%0d ",
+          "data=%s if_hz=%.17e"
+        },
+        sat.name,
+        sat.band,
+        sat.code_len,
+        sat.chip_hz,
+        sat.carrier_hz,
+        sat.delay_chips,
+        sat.doppler_hz,
+        sat.doppler_rate_hz,
+        sat.carr_phase0,
+        sat.cn0_dbhz,
+        sat.bit_epochs,
+        bits,
+        sat.if_hz
+    );
   endfunction
 
   // Staging registers of one profile, then PROF_CMD. The staging registers
@@ -1261,6 +1293,213 @@ class sgn_top_env;
     reg_read(REG_MEAS_STATUS, status);
     reg_read(REG_MEAS_OVERRUN, overrun);
     note($sformatf("measstat p=%0d when=%s status=%0d overrun=%0d", phase, when, status, overrun));
+  endtask
+
+  // ACQUISITION ENGINE
+  // The resampler restarts at the first word after ENABLE is set, so the
+  // ACQ_CTRL write is logged with the sample index around it.
+  task acq_settings(input logic [31:0] control, input int if_rate, input logic [31:0] rs_rate,
+                    input logic [31:0] rs_period);
+    longint index_at_issue;
+    longint index_done;
+    reg_write(REG_ACQ_IF, 32'(if_rate));
+    reg_write(REG_ACQ_RS_RATE, rs_rate);
+    reg_write(REG_ACQ_RS_PERIOD, rs_period);
+    read_sample_index(index_at_issue);
+    reg_write(REG_ACQ_CTRL, control);
+    read_sample_index(index_done);
+    note($sformatf(
+         "acqcfg p=%0d ctrl=%0d if=%0d rs_rate=%0d rs_period=%0d index_at_issue=%0d index_done=%0d",
+         phase,
+         control,
+         if_rate,
+         rs_rate,
+         rs_period,
+         index_at_issue,
+         index_done
+         ));
+  endtask
+
+  task acq_reset_values(input string when);
+    expect_reg(REG_ACQ_CTRL, 32'h0000_0F01, 32'h0000_0500, {when, " ACQ_CTRL"});
+    expect_reg(REG_ACQ_IF, 32'hFFFF_FFFF, 32'h0, {when, " ACQ_IF"});
+    expect_reg(REG_ACQ_RS_RATE, 32'hFFFF_FFFF, 32'h1115_5667, {when, " ACQ_RS_RATE"});
+    expect_reg(REG_ACQ_RS_PERIOD, 32'hFFFF_FFFF, 32'h0EFC_4000, {when, " ACQ_RS_PERIOD"});
+    expect_reg(REG_ACQ_STATUS, 32'hFFFF_007F, 32'h0, {when, " ACQ_STATUS"});
+    expect_reg(REG_ACQ_UNBROKEN, 32'h0001_FFFF, 32'h0, {when, " ACQ_UNBROKEN"});
+    expect_reg(REG_ACQ_PUSH_DROP, 32'hFFFF_FFFF, 32'h0, {when, " ACQ_PUSH_DROP"});
+    expect_reg(REG_ACQ_JOBS_DONE, 32'hFFFF_FFFF, 32'h0, {when, " ACQ_JOBS_DONE"});
+    expect_reg(REG_ACQ_REQ_LO, 32'hFFFF_FFFF, 32'h0, {when, " ACQ_REQ_LO"});
+    expect_reg(REG_ACQ_REQ_HI, 32'h0FFF_FFFF, 32'h0, {when, " ACQ_REQ_HI"});
+    for (int r = 0; r < JOB_REGS; r++)
+      expect_reg(REG_JOB_BASE + 16'(4 * r), 32'hFFFF_FFFF, 32'h0, $sformatf(
+                 "%s job staging register %0d", when, r));
+  endtask
+
+  // A job on the code of a satellite with the defaults of a C/A search:
+  // one bin, one frame of 4,096 points, the whole code window.
+  function tb_acq_job_t acq_job(input sgn_tb_sat sat, input int id);
+    tb_acq_job_t job;
+    job = '{default: 0};
+    job.id = id;
+    job.k = 1;
+    job.nbins = 1;
+    job.excl = 8;
+    job.use_mem = sat.use_mem;
+    job.boc = sat.boc;
+    job.len_m1 = sat.code_len - 1;
+    job.mem_base = sat.mem_base;
+    job.lfsr1 = sat.lfsr1;
+    job.lfsr2 = sat.lfsr2;
+    job.code_rate = CA_JOB_RATE;
+    job.code_rate0 = int'(longint'(sat.chip_hz / FS_HZ * TWO_POW_32 + 0.5));
+    job.period0 = longint'(real'(sat.code_len) / sat.chip_hz * FS_HZ * TWO_POW_16 + 0.5);
+    job.per_aid = int'(longint'(real'(job.period0) * FS_HZ / sat.carrier_hz + 0.5));
+    return job;
+  endfunction
+
+  // Doppler in Hz as a carrier rate in 2^-32 cycle per sample
+  function int hz_rate(input real hz);
+    return int'(longint'($floor(hz / FS_HZ * TWO_POW_32 + 0.5)));
+  endfunction
+
+  function void job_values(input tb_acq_job_t job, output logic [31:0] values[JOB_REGS]);
+    values[0] = 32'(job.use_mem) | (32'(job.boc) << 1) | (32'(job.len_m1) << 2) |
+        (32'(job.mem_base) << 16);
+    values[1] = (job.lfsr1.taps & 32'hFFFF) | (job.lfsr1.init << 16);
+    values[2] = job.lfsr1.stages_m1 | (32'(job.lfsr1.reload_en) << 4) | (job.lfsr1.reload_idx << 8);
+    values[3] = (job.lfsr2.taps & 32'hFFFF) | (job.lfsr2.init << 16);
+    values[4] = job.lfsr2.stages_m1 | (32'(job.lfsr2.reload_en) << 4) | (job.lfsr2.reload_idx << 8);
+    values[5] = job.code_rate;
+    values[6] = (job.id & 32'hFF) | (32'(job.reuse) << 8) | (32'(job.size_16k) << 9) |
+        ((job.k & 32'h1F) << 10) | ((job.nbins & 32'h7F) << 16) | ((job.excl & 32'h1F) << 24);
+    values[7] = (job.prod_shift & 32'hF) | ((job.pwr_shift & 32'h1F) << 8);
+    values[8] = 32'(job.center);
+    values[9] = 32'(job.step);
+    values[10] = (job.win_start & 32'h3FFF) | ((job.win_len & 32'h7FFF) << 16);
+    values[11] = (job.th_noise & 32'hFFFF) | (job.th_second << 16);
+    values[12] = 32'(job.arm_en) | ((job.sec_idx & 32'h7F) << 1) | ((job.ch & 32'h3F) << 8) |
+        (job.epoch << 16);
+    values[13] = job.code_rate0;
+    values[14] = job.period0[31:0];
+    values[15] = 32'(job.period0[39:32]);
+    values[16] = job.per_aid;
+  endfunction
+
+  // Staging writes and JOB_PUSH, logged with the sample index around the
+  // push and whether ACQ_PUSH_DROP counted it as refused.
+  task push_job(input tb_acq_job_t job, output bit refused);
+    logic [31:0] values[JOB_REGS];
+    logic [31:0] drop_before;
+    logic [31:0] drop_after;
+    longint index_at_issue;
+    longint index_done;
+    string line;
+    int tag;
+    job_values(job, values);
+    for (int r = 0; r < JOB_REGS; r++) reg_write(REG_JOB_BASE + 16'(4 * r), values[r]);
+    reg_read(REG_ACQ_PUSH_DROP, drop_before);
+    read_sample_index(index_at_issue);
+    reg_write(REG_JOB_PUSH, 32'h1);
+    read_sample_index(index_done);
+    reg_read(REG_ACQ_PUSH_DROP, drop_after);
+    refused = (drop_after != drop_before);
+    tag = (job.arm_en && tag_by_ch.exists(job.ch)) ? tag_by_ch[job.ch] : 0;
+    line = $sformatf(
+        "acqjob p=%0d id=%0d tag=%0d refused=%0d index_at_issue=%0d index_done=%0d",
+        phase,
+        job.id,
+        tag,
+        refused,
+        index_at_issue,
+        index_done
+    );
+    for (int r = 0; r < JOB_REGS; r++) line = {line, $sformatf(" r%0d=%0d", r, values[r])};
+    note(line);
+  endtask
+
+  // Truth of the satellite a job searches for, or of the code it searches
+  // for when that satellite is not in the sky.
+  function void note_acq_sat(input int id, input sgn_tb_sat sat, input bit present);
+    note($sformatf("acqsat p=%0d id=%0d present=%0d %s", phase, id, present, sat_text(sat)));
+  endfunction
+
+  // Polls ACQ_JOBS_DONE until it reaches count and logs, for every record
+  // presented, the sample indices read after the poll before and after the
+  // poll that saw it. The poll state carries over from one call to the next.
+  int acq_done_seen = 0;
+  longint acq_done_index = 0;
+
+  task wait_acq_done(input int count, input real timeout_us, input string what);
+    logic [31:0] done;
+    longint index;
+    longint unsigned limit;
+    limit = u_fe.edge_count + longint'(timeout_us * FS_HZ * 1.0e-6);
+    forever begin
+      reg_read(REG_ACQ_JOBS_DONE, done);
+      read_sample_index(index);
+      while (acq_done_seen < int'(done)) begin
+        acq_done_seen++;
+        note($sformatf(
+             "acqdone p=%0d count=%0d index_before=%0d index_after=%0d",
+             phase,
+             acq_done_seen,
+             acq_done_index,
+             index
+             ));
+      end
+      acq_done_index = index;
+      if (acq_done_seen >= count || u_fe.edge_count >= limit) break;
+      wait_us(5.0);
+    end
+    check(acq_done_seen >= count, $sformatf(
+          "%s: %0d acquisition records presented, %0d expected", what, acq_done_seen, count));
+  endtask
+
+  // ACQ_RESULT0 to ACQ_RESULT15, between two reads of ACQ_JOBS_DONE, for the
+  // checker to compare with the record of the last job.
+  task note_acq_result(input string what);
+    logic [31:0] done_before;
+    logic [31:0] done_after;
+    logic [31:0] value;
+    string line;
+    reg_read(REG_ACQ_JOBS_DONE, done_before);
+    line = "";
+    for (int r = 0; r < ACQ_RESULT_REGS; r++) begin
+      reg_read(REG_ACQ_RESULT0 + 16'(4 * r), value);
+      line = {line, $sformatf(" %08h", value)};
+    end
+    reg_read(REG_ACQ_JOBS_DONE, done_after);
+    check(done_before == done_after, $sformatf(
+          "%s: no record presented while ACQ_RESULT is read", what));
+    note($sformatf("acqres p=%0d done=%0d%s", phase, done_before, line));
+  endtask
+
+  // Staging registers read back as written, whatever the push did.
+  task expect_job_staging(input tb_acq_job_t job, input string what);
+    logic [31:0] values[JOB_REGS];
+    job_values(job, values);
+    for (int r = 0; r < JOB_REGS; r++)
+      expect_reg(REG_JOB_BASE + 16'(4 * r), 32'hFFFF_FFFF, values[r] & JOB_MASKS[r], $sformatf(
+                 "%s: job staging register %0d", what, r));
+  endtask
+
+  task expect_acq_status(input int queued, input int busy, input int frozen, input int full,
+                         input string what);
+    logic [31:0] status;
+    reg_read(REG_ACQ_STATUS, status);
+    check(
+        status[3:0] == 4'(queued) && status[4] == busy[0] && status[5] == frozen[0] &&
+              status[6] == full[0],
+        $sformatf(
+        "%s: ACQ_STATUS %h, expected %0d queued, BUSY %0d, FROZEN %0d, FULL %0d",
+        what,
+        status,
+        queued,
+        busy,
+        frozen,
+        full
+        ));
   endtask
 
 endclass

@@ -30,6 +30,9 @@ class sgn_top_test extends sgn_top_env;
       "code_write": test_code_write();
       "agc_gaps": test_agc_gaps();
       "meas_smoke": test_meas_smoke();
+      "acq_cold": test_acq_cold();
+      "acq_arm": test_acq_arm();
+      "acq_queue": test_acq_queue();
       default: begin
         bit known;
         run_loop_test(known);
@@ -1901,6 +1904,317 @@ class sgn_top_test extends sgn_top_env;
     note($sformatf("expect reassign_oneshot=%0d", start + (arm_period_by_ch[0] >> 17)));
     wait_us(real'(run_us) - 6200.0);
     loop_finish("loop_reassign");
+  endtask
+
+  // ACQUISITION
+  // The generator quantizes with floor, which leaves a DC of half an LSB
+  // that DC removal cannot take out. Moved by ACQ_IF, it would leak through
+  // the C/A code lines into the bins at whole kHz, so the acquisition tests
+  // centre the quantizer instead.
+  localparam real ACQ_TEST_IF_HZ = 14_250.0;
+  localparam int ACQ_TH_NOISE = 192;  // peak 12 times the mean of the window
+  localparam int ACQ_TH_SECOND = 512;  // and twice the second peak
+
+  function tb_acq_job_t ca_search(input sgn_tb_sat sat, input int id, input int k, input int nbins,
+                                  input real center_hz, input real step_hz);
+    tb_acq_job_t job;
+    job = acq_job(sat, id);
+    job.k = k;
+    job.nbins = nbins;
+    job.center = hz_rate(center_hz);
+    job.step = hz_rate(step_hz);
+    job.prod_shift = 4;
+    job.pwr_shift = 2;
+    job.th_noise = ACQ_TH_NOISE;
+    job.th_second = ACQ_TH_SECOND;
+    return job;
+  endfunction
+
+  task push_expect(input tb_acq_job_t job, input bit refusal, input string what);
+    bit refused;
+    push_job(job, refused);
+    check(refused == refusal, $sformatf(
+          "%s: push of job %0d %s", what, job.id, refusal ? "refused" : "accepted"));
+  endtask
+
+  // SEVERAL C/A SATELLITES, ONE E1 AND TWO ABSENT CODES
+  // The first search holds 10 ms of data and must finish within 2,000,000
+  // cycles. The reuse jobs queued behind it search the same capture, and the
+  // last job, without reuse, waits for a fresh one.
+  task test_acq_cold();
+    sgn_tb_sat present[$];
+    sgn_tb_sat absent[$];
+    sgn_tb_sat e1;
+    tb_acq_job_t job;
+    logic [31:0] unbroken;
+    logic [31:0] done;
+    int channels[$];
+    gen.dc_offset[0] = 0.5;
+    present.push_back(make_ca(3, 48.0, 1800.0, 100.3));
+    present.push_back(make_ca(11, 46.0, -3200.0, 700.7));
+    present.push_back(make_ca(24, 50.0, 4300.0, 412.6));
+    e1 = make_mem("e1", 0, 4092, 0, 20'h0, 1, 47.0, -2300.0, 2000.25);
+    e1.data = new[1];
+    e1.data[0] = 0;
+    present.push_back(e1);
+    foreach (present[i]) begin
+      present[i].if_hz = ACQ_TEST_IF_HZ;
+      gen.add_sat(present[i]);
+    end
+    absent.push_back(make_ca(7, 48.0, 0.0, 0.0));
+    absent.push_back(make_ca(30, 48.0, 0.0, 0.0));
+    sat_by_ch[0] = present[0];
+    channels = '{0};
+
+    start_up();
+    acq_reset_values("after power-up");
+    // DC removal on L1 with k 10
+    bring_up(32'h0000_01A1, 32'h0, 16, channel_mask(channels));
+    reg_write(REG_IRQ_ENABLE, 32'h3FF);
+    upload_code(e1);
+    assign_channel(0, present[0], half_narrow_of(present[0]), half_wide_of(present[0]));
+    arm_channel(0, 4096);
+    acq_settings(32'h0000_0501, hz_rate(ACQ_TEST_IF_HZ), 32'h1115_5667, 32'h0EFC_4000);
+    drain_enable = 1;
+
+    // Ten milliseconds in the ring
+    wait_us(9800.0);
+    do begin
+      wait_us(20.0);
+      reg_read(REG_ACQ_UNBROKEN, unbroken);
+    end while (unbroken < 32'd41200 && u_fe.edge_count < longint'(12.0e-3 * FS_HZ));
+    check(unbroken >= 32'd41200, $sformatf("the ring records 10 ms (ACQ_UNBROKEN %0d)", unbroken));
+    expect_acq_status(0, 0, 0, 0, "recording before the first job");
+
+    job = ca_search(present[0], 1, 10, 21, 0.0, 500.0);
+    push_expect(job, 0, "acq_cold");
+    note_acq_sat(1, present[0], 1);
+    job = ca_search(present[1], 2, 3, 21, 0.0, 500.0);
+    job.reuse = 1;
+    push_expect(job, 0, "acq_cold");
+    note_acq_sat(2, present[1], 1);
+    job = ca_search(present[2], 3, 3, 21, 0.0, 500.0);
+    job.reuse = 1;
+    push_expect(job, 0, "acq_cold");
+    note_acq_sat(3, present[2], 1);
+    job = ca_search(absent[0], 4, 3, 21, 0.0, 500.0);
+    job.reuse = 1;
+    push_expect(job, 0, "acq_cold");
+    note_acq_sat(4, absent[0], 0);
+    // E1: one 4 ms code period per frame, 125 Hz bins around a prior
+    job = ca_search(e1, 6, 2, 9, -2250.0, 125.0);
+    job.reuse = 1;
+    job.size_16k = 1;
+    job.prod_shift = 5;
+    push_expect(job, 0, "acq_cold");
+    note_acq_sat(6, e1, 1);
+    // Without reuse, so the ring resumes and the job waits for fresh samples
+    job = ca_search(absent[1], 5, 1, 21, 0.0, 500.0);
+    push_expect(job, 0, "acq_cold");
+    note_acq_sat(5, absent[1], 0);
+    expect_acq_status(5, 1, 1, 0, "five jobs queued behind the first");
+
+    wait_acq_done(6, 16000.0, "acq_cold");
+    note_acq_result("acq_cold");
+    wait_us(20.0);
+    expect_acq_status(0, 0, 0, 0, "recording again after the last job");
+    expect_reg(REG_ACQ_PUSH_DROP, 32'hFFFF_FFFF, 32'h0, "no push refused");
+    reg_read(REG_ACQ_JOBS_DONE, done);
+    check(done == 32'd6, $sformatf("ACQ_JOBS_DONE %0d after six jobs", done));
+    expect_reg(REG_IRQ_STATUS, 32'h300, 32'h100, "ACQ_DONE status set, ACQ_FULL clear");
+    check_irq_level("acq_cold");
+    wait_edge(longint'(real'(run_us) * 1.0e-6 * FS_HZ));
+    final_drain();
+    check_quiet_end("acq_cold");
+    check(acq_recs.size() == 6, $sformatf(
+          "six acquisition records in the ring (%0d)", acq_recs.size()));
+  endtask
+
+  // A RESULT ARMS A LOOP CHANNEL
+  // Channel 5 has its code and its loop but no arm. The job arms it, and the
+  // loop pulls in from the acquisition errors. Channel 9 is armed by the host
+  // and aligns the logged samples for the checker.
+  task test_acq_arm();
+    sgn_tb_sat sat;
+    tb_acq_job_t job;
+    int channels[$];
+    gen.dc_offset[0] = 0.5;
+    sat = make_ca(3, 55.0, 1700.0, 300.6);
+    sat.doppler_rate_hz = 10.0;
+    sat.if_hz = ACQ_TEST_IF_HZ;
+    gen.add_sat(sat);
+    sat_by_ch[5] = sat;
+    sat = make_ca(11, 45.0, -2500.0, 700.7);
+    sat.if_hz = ACQ_TEST_IF_HZ;
+    gen.add_sat(sat);
+    sat_by_ch[9] = sat;
+    channels = '{5, 9};
+    loop_bring_up(channels, 50_003);
+    reg_write(REG_IRQ_ENABLE, 32'h3FF);
+    acq_settings(32'h0000_0501, hz_rate(ACQ_TEST_IF_HZ), 32'h1115_5667, 32'h0EFC_4000);
+    assign_loop_channel(5, 1, 0, 0, PROFILE_CA, 1, 0);
+    assign_loop_channel(9, 0, 0, 0, PROFILE_CA, 1, 0);
+    arm_channel(9, 4096);
+    expect_reg(REG_CH_STATE + 16'(4 * 5), 32'h1FF, 32'(tag_by_ch[5]),
+               "channel 5 assigned, not armed");
+
+    // 250 Hz bins around a prior 200 Hz off the truth
+    job = ca_search(sat_by_ch[5], 1, 2, 9, 1500.0, 250.0);
+    job.arm_en = 1;
+    job.ch = 5;
+    job.epoch = 1000;
+    job.sec_idx = 0;
+    push_expect(job, 0, "acq_arm");
+    note_acq_sat(1, sat_by_ch[5], 1);
+    expect_acq_status(0, 1, 0, 0, "the job waits for samples");
+    drain_enable = 1;
+
+    wait_acq_done(1, 8000.0, "acq_arm");
+    tag_by_ch[5] = (tag_by_ch[5] + 1) & 8'hFF;
+    expect_reg(REG_CH_STATE + 16'(4 * 5), 32'h1FF, 32'h100 | 32'(tag_by_ch[5]),
+               "the acquisition arm runs channel 5 under the next tag");
+    note_acq_result("acq_arm");
+    expect_reg(REG_IRQ_STATUS, 32'h300, 32'h100, "ACQ_DONE status set");
+    wait_edge(longint'(real'(run_us) / 2.0 * 1.0e-6 * FS_HZ));
+    oneshot_between();
+    wait_edge(longint'(real'(run_us) * 1.0e-6 * FS_HZ));
+    loop_finish("acq_arm");
+  endtask
+
+  // NINE PUSHES, A FULL QUEUE AND A GAP WHILE A JOB WAITS
+  // The pushes are made with ENABLE clear, so none is taken and the ninth
+  // finds the queue full. The third job needs more than the frozen ring
+  // holds, so recording resumes, and a FIFO overflow during its wait
+  // restarts the capture: its data are the first samples after the gap. The
+  // fifth, without reuse, resumes the ring again for the jobs behind it.
+  task test_acq_queue();
+    sgn_tb_sat sat;
+    sgn_tb_sat other;
+    tb_acq_job_t jobs[$];
+    tb_acq_job_t job;
+    logic [31:0] status;
+    logic [31:0] unbroken;
+    logic [31:0] done;
+    int channels[$];
+    gen.dc_offset[0] = 0.5;
+    // No data bits, so the 4 ms frames of job 5 hold no transition
+    sat = make_ca(3, 48.0, 1800.0, 100.3);
+    sat.if_hz = ACQ_TEST_IF_HZ;
+    sat.data = new[1];
+    sat.data[0] = 0;
+    gen.add_sat(sat);
+    sat_by_ch[0] = sat;
+    other = make_ca(19, 48.0, 0.0, 0.0);
+    channels = '{0};
+
+    start_up();
+    acq_reset_values("after power-up");
+    bring_up(32'h0, 32'h0, 16, channel_mask(channels));
+    reg_write(REG_IRQ_ENABLE, 32'h3FF);
+    assign_channel(0, sat, half_narrow_of(sat), half_wide_of(sat));
+    arm_channel(0, 4096);
+    drain_enable = 1;
+    acq_settings(32'h0000_0500, hz_rate(ACQ_TEST_IF_HZ), 32'h1115_5667, 32'h0EFC_4000);
+
+    // Waits for samples
+    jobs.push_back(ca_search(sat, 1, 4, 3, 1500.0, 500.0));
+    // Reuses the frozen ring
+    job = ca_search(sat, 2, 2, 3, 1500.0, 500.0);
+    job.reuse = 1;
+    jobs.push_back(job);
+    // Asks for reuse but needs more than the ring holds
+    job = ca_search(sat, 3, 5, 3, 1500.0, 500.0);
+    job.reuse = 1;
+    jobs.push_back(job);
+    // A code window and a narrow exclusion
+    job = ca_search(other, 4, 3, 3, 0.0, 500.0);
+    job.reuse = 1;
+    job.win_start = 1000;
+    job.win_len = 500;
+    job.excl = 4;
+    jobs.push_back(job);
+    // 16,384 points without reuse, which resumes the ring. Four C/A periods
+    // per frame repeat the peak, so the window spans one period.
+    job = ca_search(sat, 5, 1, 3, 1750.0, 125.0);
+    job.size_16k = 1;
+    job.win_len = 4092;
+    jobs.push_back(job);
+    // Window start near the end with an open length, widest exclusion
+    job = ca_search(sat, 6, 2, 5, 2000.0, 250.0);
+    job.reuse = 1;
+    job.win_start = 4000;
+    job.excl = 31;
+    jobs.push_back(job);
+    // K and the bin count written as 0 are taken as 1
+    job = ca_search(other, 7, 0, 0, 0.0, 500.0);
+    job.reuse = 1;
+    jobs.push_back(job);
+    // A bin count above 64 is taken as 64
+    job = ca_search(sat, 8, 1, 100, 0.0, 500.0);
+    job.reuse = 1;
+    jobs.push_back(job);
+    foreach (jobs[i]) begin
+      push_expect(jobs[i], 0, "acq_queue");
+      if (jobs[i].id inside {4, 7}) note_acq_sat(jobs[i].id, other, 0);
+      else if (jobs[i].id == 6) note_acq_sat(jobs[i].id, sat, 2);
+      else note_acq_sat(jobs[i].id, sat, 1);
+    end
+    expect_acq_status(8, 0, 0, 0, "eight jobs queued while ENABLE is clear");
+    expect_reg(REG_IRQ_STATUS, 32'h200, 32'h0, "no ACQ_FULL status before the ninth push");
+
+    job = ca_search(other, 9, 1, 1, 0.0, 0.0);
+    push_expect(job, 1, "acq_queue");
+    expect_reg(REG_ACQ_PUSH_DROP, 32'hFFFF_FFFF, 32'h1, "the refused push is counted");
+    expect_acq_status(8, 0, 0, 1, "the refused push sets FULL and queues nothing");
+    expect_reg(REG_IRQ_STATUS, 32'h300, 32'h200, "ACQ_FULL status after the refused push");
+    check(irq, "o_irq high for an enabled ACQ_FULL");
+    expect_job_staging(job, "after the refused push");
+    reg_write(REG_ACQ_STATUS, 32'h1 << ACQ_STATUS_FULL);
+    expect_acq_status(8, 0, 0, 0, "FULL clears by W1C");
+    reg_write(REG_IRQ_STATUS, 32'h1 << IRQ_ACQ_FULL);
+    expect_reg(REG_IRQ_STATUS, 32'h200, 32'h0, "ACQ_FULL status clears by W1C");
+
+    acq_settings(32'h0000_0501, hz_rate(ACQ_TEST_IF_HZ), 32'h1115_5667, 32'h0EFC_4000);
+    expect_acq_status(7, 1, 0, 0, "the first job waits for samples");
+
+    // The first job holds exactly its own length
+    do begin
+      wait_us(10.0);
+      reg_read(REG_ACQ_STATUS, status);
+      reg_read(REG_ACQ_JOBS_DONE, done);
+    end while (!status[5] && done == 0 && u_fe.edge_count < longint'(8.0e-3 * FS_HZ));
+    reg_read(REG_ACQ_UNBROKEN, unbroken);
+    check(status[5] && done == 0 && unbroken == 32'd16384, $sformatf(
+          "the waiting job freezes the ring at 16,384 samples (FROZEN %0d, ACQ_UNBROKEN %0d)",
+          status[5],
+          unbroken
+          ));
+    wait_acq_done(1, 1000.0, "acq_queue");
+
+    // The third job resumes recording and waits; a gap restarts its capture
+    wait_acq_done(2, 3000.0, "acq_queue");
+    wait_us(800.0);
+    expect_acq_status(5, 1, 0, 0, "the third job waits on a recording ring");
+    fifo_overflow(24, "acq_gap");
+    wait_us(20.0);
+    expect_acq_status(5, 1, 0, 0, "the third job still waits after the gap");
+    reg_read(REG_ACQ_UNBROKEN, unbroken);
+    check(unbroken < 32'd2000, $sformatf("the gap restarts the capture (ACQ_UNBROKEN %0d)", unbroken
+          ));
+
+    wait_acq_done(8, 14000.0, "acq_queue");
+    note_acq_result("acq_queue");
+    wait_us(20.0);
+    expect_acq_status(0, 0, 0, 0, "recording again after the last job");
+    reg_read(REG_ACQ_JOBS_DONE, done);
+    check(done == 32'd8, $sformatf("ACQ_JOBS_DONE %0d after eight jobs", done));
+    expect_reg(REG_ACQ_PUSH_DROP, 32'hFFFF_FFFF, 32'h1, "one push refused in all");
+    expect_reg(REG_IRQ_STATUS, 32'h300, 32'h100, "ACQ_DONE status set");
+    wait_edge(longint'(real'(run_us) * 1.0e-6 * FS_HZ));
+    final_drain();
+    check_quiet_end("acq_queue");
+    check(acq_recs.size() == 8, $sformatf(
+          "eight acquisition records in the ring (%0d)", acq_recs.size()));
   endtask
 
 endclass

@@ -51,6 +51,12 @@ $(eval $(call top_run,loop_weak,+run_us=30000))
 $(eval $(call top_run,loop_meas,+run_us=12000))
 $(eval $(call top_run,loop_reassign,+run_us=14000))
 
+# Acquisition engine: records against the model run on the resampled L1
+# stream, and the detections against the generator.
+$(eval $(call top_run,acq_cold,+run_us=24000))
+$(eval $(call top_run,acq_arm,+run_us=30000))
+$(eval $(call top_run,acq_queue,+run_us=19000))
+
 # top_long,NAME,PLUSARGS: a top-level run kept out of the default suite
 define top_long
 .PHONY: test-top_$(1)

@@ -592,13 +592,26 @@ module sgn_block_seq
   assign o_sample_idx = next_idx;
 
   // WORD TAP
-  // Every indexed word leaves here, discarded ones included, because its
-  // index is exact.
-  assign o_word_valid = word_valid_r;
-  assign o_word_idx   = word_idx_r;
-  assign o_word_smp   = word_smp_r.l1;
-  assign o_word_gap   = word_gap_r;
-  assign o_word_lost  = word_lost_r;
+  // Every word written into a block leaves here with the gap in front of it,
+  // so a word discarded while no block is free belongs to the gap, as in the
+  // markers. Words that a later merge drops were written and are included,
+  // because their index is exact.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_word_valid <= 1'b0;
+      o_word_gap   <= 1'b0;
+      o_word_lost  <= 1'b0;
+    end else begin
+      o_word_valid <= write;
+      o_word_gap   <= write && gap_now;
+      o_word_lost  <= write && (word_lost_r || pending_lost_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_word_idx <= word_idx_r;
+    o_word_smp <= word_smp_r.l1;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
