@@ -150,5 +150,12 @@ any of them was run. The other 15 are drawn with their units.
   ``test-tlp`` on their first run. The measurement latch belongs to the host
   unit, whose share was drawn before the latch existed.
 
+* The acquisition share (M21 to M27, seed 20261220) was drawn when its own
+  tests first passed. The first draw asked for 5 rows with 2 control, short of
+  the unit's share of 7 with 4 control, so a second draw with ``REPLACE=1``
+  and the same seed added the two missing control rows (M26, M27). Three of
+  the first five fell on the generated twiddle table, which holds most of the
+  unit's lines, because the draw weights every line alike.
+
 The last full ``make mutants`` run killed 18 of the 19 rows and accepted the
 waiver of M07.
