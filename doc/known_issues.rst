@@ -14,16 +14,69 @@ built and its tests pass.
    * - item
      - reason
      - make target
-   * - Acquisition engine
-     - Not built yet, so the C/A search target (21 bins, 10 ms, under
-       2,000,000 cycles) is not measured and DR-10 to DR-12 have no test.
+   * - Narrow acquisition requests at the top level
+     - The engine takes narrow requests from the recovery sequencer, which is
+       not built, so ``sgn_top`` ties that input off. Requests, their
+       round-robin order, stale drops and the clear by a host ASSIGN, ARM or
+       STOP are tested at the engine's ports (``test-acq_jobs``); the filter
+       that forms the clear in ``sgn_top`` has no test.
+     - none
+   * - Acquisition job that waits for ever
+     - A job that waits for fresh samples while counted gaps or time-lost
+       gaps keep restarting the resampler never starts, and every job behind
+       it waits too (DR-24). There is no time-out.
+     - none
+   * - Narrow code window and the arm's epoch count
+     - A job's code window is given in lags of a capture that the requester
+       cannot know in advance, and it cannot wrap around lag 0. The epoch
+       count and secondary index of the arm refer to a target that the
+       requester cannot predict, so an E1 pilot starts with an arbitrary
+       secondary index until secondary sync exists (DR-28, DR-29).
+     - none
+   * - Acquisition detection details
+     - The second peak uses the lag distance without wrap, so a peak next to
+       lag 0 or N-1 sees its own shoulder across the end, and a code that
+       repeats in the frame gives equal peaks unless the window holds one
+       period (DR-30). The power is truncated by ``pwr_shift`` before it is
+       summed, which biases a low noise floor down (DR-33). ``per_aid`` and
+       ``TLP_AID_L1`` are unsigned, so a front end with an inverted spectrum
+       is not supported (DR-35). An 8-bit tag that wraps through 256 changes
+       while a job waits passes the tag check (DR-31).
+     - none
+   * - Arm presented before a time-lost gap
+     - An arm that waits for the arbiter (behind a host command) when a
+       time-lost gap is marked is still sent, because a presented command is
+       held until it is taken. The time-lost flag reaches the control about
+       six cycles after the sequencer marks the gap.
+     - none
+   * - Replica generator and code RAM port
+     - Memory codes shorter than 64 chips can leave gaps in the replica
+       stream, which the FFT input allows, and host code RAM writes that take
+       nearly every free cycle can hold the acquisition reads off. Both only
+       slow the replica frame. ``ACQ_RS_RATE`` below 2^28 lets the resampler
+       sums wrap, which the specification forbids but the hardware does not
+       check.
+     - none
+   * - Half-LSB front-end DC offset
+     - A quantizer that rounds down leaves half an LSB of DC, which DC
+       removal cannot take out of integer samples. With a non-zero
+       ``ACQ_IF`` it leaks through the C/A code lines into the whole-kHz
+       bins and roughly doubles their noise floor (seen in a NumPy run of
+       the signal generator through the model). The acquisition tests centre
+       their quantizer.
+     - none
+   * - Acquisition cases not tested
+     - A time-lost gap while a job waits at the top level, ``STALE`` and
+       ``TIME_LOST`` records at the top level, and the upper K clamp at the top
+       level (it needs 16 ms of capture). The FFT flop delay lines are shift
+       registers, so about 4,300 flip-flops move on every valid sample.
      - none
    * - Lock monitor and recovery sequencer
      - Not built yet, so the loss-of-lock and BOC side-peak targets are not
        measured. The rules for DR-16, DR-17 and the lock part of DR-19 are in
        the architecture note and the test plan, without a test. The
-       arbiter's sequencer port is tied off at the top, and the loop
-       processor's reports go nowhere. Until it exists, the lock flags of a
+       arbiter's sequencer port carries only the acquisition engine's arms,
+       and the loop processor's reports go nowhere. Until it exists, the lock flags of a
        measurement record carry the loop mode, and the C/N0 field reads as
        not valid.
      - none
@@ -93,9 +146,11 @@ built and its tests pass.
        the copy of the mode array.
      - none
    * - Mutation testing
-     - 19 of the 30 mutants are drawn, those of the units built so far. The
-       measurement latch belongs to the host unit, whose share was drawn
-       before it existed, so none of its lines has a mutant. One row (M07, a
+     - 26 of the 30 mutants are drawn, those of the units built so far; the
+       lock unit's four follow with it. The measurement latch belongs to the
+       host unit, whose share was drawn before it existed, so none of its
+       lines has a mutant. Three of the seven acquisition rows fell on the
+       generated twiddle table. One row (M07, a
        reset value that is rewritten before it is read) is waived after
        reading the code, without an equivalence proof.
      - none

@@ -156,6 +156,10 @@ any of them was run. The other 15 are drawn with their units.
   and the same seed added the two missing control rows (M26, M27). Three of
   the first five fell on the generated twiddle table, which holds most of the
   unit's lines, because the draw weights every line alike.
+* M26 (the round-robin mask of the narrow requests taking the channel just
+  taken) first survived ``test-acq_jobs``. ``test-acq_rules`` now re-requests
+  the channel just taken while another waits, and kills it; the row names that
+  target.
 
 The last full ``make mutants`` run killed 18 of the 19 rows and accepted the
 waiver of M07.

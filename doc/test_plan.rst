@@ -743,7 +743,8 @@ rounding.
        output count and latency are checked.
    * - ``test-acq_model``
      - Self-test of the acquisition model (every requantization shift, the
-       ring rules, the pack and unpack helpers).
+       ring rules, the round-robin order of requests, the stale and time-lost
+       flags, the pack and unpack helpers).
    * - ``test-acq_surface``
      - Every lag of every bin of the accumulated surface, read at the
        accumulator's scan port, and every record and arm command bit-exact
@@ -769,10 +770,19 @@ rounding.
        BOC memory code at about 45 dB-Hz must be detected with the code phase
        within a quarter chip and the Doppler within one bin, and absent codes
        must not be detected.
+   * - ``test-acq_rules``
+     - Round-robin order when the channel taken last asks again while
+       another request waits, and when the order wraps past channel 59. Arm
+       channels 60 and 63 (stale, no arm), a time-lost gap during an arming
+       job that does not detect and during a job without an arm (no
+       ``TIME_LOST``), ``ENABLE`` cleared while a job runs, with and without a
+       reuse job queued, and while a job waits for samples. Surfaces and
+       records bit-exact with ``RS_SHIFT`` 0 and 12, the latter at
+       ``ACQ_RS_RATE`` 2^28. The checker also confirms from the model that
+       each situation arose (order of takes, flags, gap while the job runs).
 
-Not tested yet: channel numbers above 59 in a job, ``ENABLE`` cleared while
-a job runs, a time-lost gap during a job that would not arm, and the
-requantization shifts 0 and 12 in the RTL (the model covers them).
+Not tested yet: a narrow request for a channel above 59, which the
+specification does not define.
 
 Known failures
 --------------

@@ -310,6 +310,173 @@ def jobs(seed):
     return case
 
 
+# RULES
+RULES_STRONG_WORD = 900_000  # first word of the strong signal
+
+
+def rules(seed):
+    """Round-robin order after a re-request and across channel 59, arm
+    channels above 59, time-lost gaps that must not flag, ENABLE cleared
+    while a job runs or waits, and RS_SHIFT 0 and 12."""
+    case = Case("rules", seed)
+    case.if_hz = 3.1e6
+    case.cfg.if_rate = hz_rate(case.if_hz) & acq.MASK32
+    case.cfg.rs_shift = 4
+    ca3 = ca_code(3)
+    absent = ca_code(10)
+    case.sources = [ca_source(3, 611.0, 900.0, 52.0, case.sigma)]
+    case.add_words(RULES_STRONG_WORD, idle_pct=2)
+
+    # A saturated carrier at the IF, so that RS_SHIFT 12 still leaves about
+    # one sample in five non-zero at 16 words per sample
+    case.sources = [Source(stim.ref.ca_code(3), 611.0, 900.0, 60.0)]
+    case.add_words(300000)
+
+    def small(ident, code=ca3, **fields):
+        fields.setdefault("th_second", 384)
+        return job(ident, 0, fields.pop("k", 1), fields.pop("nbins", 1), code,
+                   center=fields.pop("center", hz_rate(1000.0)),
+                   step=hz_rate(500.0), **fields)
+
+    def snap(label):
+        case.tick(8)
+        case.cmd("snap", label)
+
+    for ch, tag in ((3, 4), (5, 3), (9, 7), (20, 2), (58, 11)):
+        case.tag(ch, tag)
+    case.cmd("ports", 80, 50, 0, 4)
+    case.cmd("stream")
+    case.cmd("waitw", fill_words(4096))
+
+    # Requests on 5 and 9 wait behind a host job, so 5 goes first. Channel
+    # 5 asks again before the next take, and 9 must still come before it.
+    case.push(small(1))
+    case.tick(2000)
+    case.request(9, 7, small(2, reuse=1))
+    case.tick(1)
+    case.request(5, 3, small(3, reuse=1))
+    snap("rr_both")
+    case.cmd("waitrec", 1)
+    case.tick(2000)
+    case.request(5, 3, small(4, reuse=1))
+    snap("rr_again")
+    case.cmd("waitrec", 3)
+
+    # Channel 58 taken last, then 3 and 58 wait: 3 comes first
+    case.tick(2000)
+    case.request(58, 11, small(5, reuse=1))
+    case.cmd("waitrec", 4)
+    case.tick(2000)
+    case.request(58, 11, small(6, reuse=1))
+    case.tick(1)
+    case.request(3, 4, small(7, reuse=1))
+    snap("rr_wrap")
+
+    # Arm channels 60 and 63 count as stale, detected or not. The host
+    # jobs alternate with the request of channel 58 still waiting.
+    case.cmd("waitrec", 5)
+    case.tick(2000)
+    case.push(small(8, reuse=1, **arm_fields(60, 12)))
+    case.tick(1)
+    case.push(small(9, code=absent, reuse=1, **arm_fields(63, 13)))
+    snap("high_channels")
+
+    # Time-lost gaps that must not flag: an arming job that does not detect,
+    # and a detecting job without an arm
+    case.cmd("waitrec", 7)
+    case.tick(2000)
+    case.push(small(10, code=absent, reuse=1, **arm_fields(20, 14)))
+    case.tick(1)
+    case.push(small(11, reuse=1))
+    case.cmd("waitrec", 9)
+    case.tick(3000)
+    case.cmd("lost", 5000)
+    case.cmd("waitrec", 10)
+    case.tick(75000)
+    case.cmd("lost", 3000)
+    case.cmd("waitrec", 11)
+
+    # ENABLE cleared while a job runs with nothing behind it: the record
+    # comes, the ring resumes and stays empty
+    disabled = acq.AcqCfg(**vars(case.cfg))
+    disabled.enable = 0
+    case.tick(70000)
+    case.push(small(12))
+    case.tick(3000)
+    case.settings(disabled)
+    case.cmd("waitrec", 12)
+    snap("off_after_job")
+    case.tick(5000)
+    snap("off_idle")
+    case.settings(case.cfg)
+
+    # The same with a reuse job queued: the ring stays frozen with u at 0,
+    # and the job is taken only when ENABLE is set again. It then waits for
+    # fresh samples, and clearing ENABLE holds it until ENABLE is set.
+    case.tick(70000)
+    case.push(small(13))
+    case.tick(1)
+    case.push(small(14, reuse=1))
+    case.tick(3000)
+    case.settings(disabled)
+    case.cmd("waitrec", 13)
+    snap("off_queued")
+    case.tick(3000)
+    case.settings(case.cfg)
+    case.tick(20000)
+    snap("waiting")
+    case.settings(disabled)
+    case.tick(100000)
+    snap("off_waiting")
+    case.settings(case.cfg)
+    case.cmd("waitrec", 14)
+
+    # RS_SHIFT 0: nearly every sample clamps to +-7
+    shift0 = acq.AcqCfg(**vars(case.cfg))
+    shift0.rs_shift = 0
+    case.tick(1000)
+    case.settings(disabled)
+    disabled = acq.AcqCfg(**vars(shift0))
+    disabled.enable = 0
+    case.settings(disabled)
+    case.settings(shift0)
+    case.push(small(15, nbins=2))
+    case.cmd("waitrec", 15)
+
+    # RS_SHIFT 12 at the lowest resampler rate, on the saturated carrier,
+    # with an arm to check the target at the other sample period
+    shift12 = acq.AcqCfg(**vars(shift0))
+    shift12.rs_shift = 12
+    shift12.rs_rate = 1 << 28
+    shift12.rs_period = 1 << 28
+    case.cmd("waitw", RULES_STRONG_WORD)
+    case.settings(disabled)
+    disabled = acq.AcqCfg(**vars(shift12))
+    disabled.enable = 0
+    case.settings(disabled)
+    case.settings(shift12)
+    case.push(small(16, code=ca_code(3, stim.replica_rate(shift12.rs_rate)),
+                    nbins=2, th_noise=0, th_second=0, **arm_fields(9, 15)))
+    case.cmd("waitrec", 16)
+    case.tick(200)
+    snap("end")
+
+    clean = acq.FLAG_TIME_LOST | acq.FLAG_ARMED | acq.FLAG_STALE
+    case.scenario = {
+        "order": [1, 3, 2, 4, 5, 7, 8, 6, 9, 10, 11, 12, 13, 14, 15, 16],
+        "flags": {
+            2: (acq.FLAG_REUSED, 0), 4: (acq.FLAG_REUSED, 0),
+            7: (acq.FLAG_REUSED, 0), 6: (acq.FLAG_REUSED, 0),
+            8: (acq.FLAG_DETECTED | acq.FLAG_STALE, acq.FLAG_ARMED),
+            9: (acq.FLAG_STALE, acq.FLAG_DETECTED | acq.FLAG_ARMED),
+            10: (acq.FLAG_REUSED, acq.FLAG_DETECTED | clean),
+            11: (acq.FLAG_DETECTED | acq.FLAG_WAITED, clean),
+            14: (acq.FLAG_WAITED, acq.FLAG_REUSED),
+            16: (acq.FLAG_DETECTED | acq.FLAG_ARMED, 0)},
+        "time_lost": {10: True, 11: True}}
+    return case
+
+
 # DETECTION FROM THE TRUTH
 def detect(seed):
     """C/A and an E1-like BOC memory code at about 45 dB-Hz, each present
@@ -368,7 +535,8 @@ def detect(seed):
     return case
 
 
-CASES = {"surface": surface, "target": target, "jobs": jobs, "detect": detect}
+CASES = {"surface": surface, "target": target, "jobs": jobs, "detect": detect,
+         "rules": rules}
 
 
 def main():

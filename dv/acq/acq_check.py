@@ -124,6 +124,9 @@ def driven_words(case, log, chk):
     cycles = np.empty(count, dtype=np.int64)
     bounds = [pos for pos, _ in starts] + [count]
     for (pos, cycle), stop in zip(starts, bounds[1:]):
+        # A stream switched off again before its first word drives none
+        if stop == pos:
+            continue
         segment = 1 + idle[pos:stop]
         segment[0] = cycle + 1 + idle[pos]
         cycles[pos:stop] = np.cumsum(segment)
@@ -147,18 +150,80 @@ def driven_words(case, log, chk):
     idx = log["ws"][1] + np.cumsum(advance)
 
     # Words seen while ENABLE is clear are not resampled, and the first one
-    # after it is set restarts the resampler.
+    # after it is set restarts the resampler, even when no word came while
+    # it was clear.
     enabled = np.zeros(driven, dtype=bool)
-    for cycle, value in log["cfg"]:
-        enabled[np.searchsorted(cycles[:driven], cycle):] = \
-            bool(acq.unpack_cfg(value)["enable"])
-    rises = np.flatnonzero(enabled[1:] & ~enabled[:-1]) + 1
+    setting = np.zeros(driven, dtype=np.int64)
+    rises = []
+    was_enabled = False
+    for entry, (cycle, value) in enumerate(log["cfg"]):
+        first = np.searchsorted(cycles[:driven], cycle)
+        enable = bool(acq.unpack_cfg(value)["enable"])
+        enabled[first:] = enable
+        setting[first:] = entry
+        if enable and not was_enabled:
+            rises.append(first)
+        was_enabled = enable
+    rises = np.unique(np.array(rises, dtype=np.int64))
+    rises = rises[rises < driven]
     gap = gap[:driven].copy()
     gap[rises] = True
     keep = np.flatnonzero(enabled)
     words = {"idx": idx[keep], "i": case["i"][keep], "q": case["q"][keep],
-             "gap": gap[keep], "lost": lost[:driven][keep]}
+             "gap": gap[keep], "lost": lost[:driven][keep],
+             "setting": setting[keep],
+             "segment": np.cumsum(np.isin(keep, rises)) if len(keep) else keep}
     return words, cycles[keep]
+
+
+def resample_segments(chk, words, log):
+    """Resample every stretch between two rises of ENABLE with its own
+    settings; returns the samples and the settings of every resampler run.
+
+    Settings apply only from a rise, so a stretch whose words saw two
+    different settings fails the check and keeps its first ones.
+    """
+    settings = []
+    for _, value in log["cfg"]:
+        fields = acq.unpack_cfg(value)
+        fields["enable"] = 1
+        settings.append(acq.AcqCfg(**fields))
+    starts = np.flatnonzero(np.diff(words["segment"], prepend=-1))
+    bounds = list(starts) + [len(words["idx"])]
+    parts = []
+    run_cfg = []
+    sample_base = 0
+    for start, stop in zip(bounds[:-1], bounds[1:]):
+        used = np.unique(words["setting"][start:stop])
+        cfg = settings[int(used[0])]
+        chk.check(all(settings[int(entry)] == cfg for entry in used),
+                  "settings change only while ENABLE is clear",
+                  "words %d..%d saw settings %s" % (start, stop - 1, used))
+        part = acq.resample({name: words[name][start:stop]
+                             for name in ("idx", "i", "q", "gap", "lost")},
+                            cfg)
+        parts.append((part, {"word": start, "sample": sample_base,
+                             "run": len(run_cfg)}))
+        run_cfg += [cfg] * len(part.restart_word)
+        sample_base += len(part)
+
+    # Positions of words, samples and runs continue across the stretches
+    offsets = {"word": "word", "restart_word": "word",
+               "restart_sample": "sample", "run": "run"}
+
+    def joined(name):
+        values = [getattr(part, name) + (base[offsets[name]]
+                                         if name in offsets else 0)
+                  for part, base in parts]
+        return np.concatenate(values)
+
+    if not parts:
+        return acq.resample(words, acq.AcqCfg(enable=0)), run_cfg
+    samples = acq.Samples(**{name: joined(name) for name in (
+        "i", "q", "idx", "rho", "word", "run", "restart_word",
+        "restart_sample")}, restart_lost=np.concatenate(
+            [part.restart_lost for part, _ in parts]))
+    return samples, run_cfg
 
 
 def describe_diff(expected, seen):
@@ -240,7 +305,6 @@ def main():
         case = pickle.load(handle)
     chk = Checker()
     log = parse_log(os.path.join(directory, "tb.log"))
-    cfg = case["cfg"]
     jobs = case["jobs"]
 
     chk.check(log["end"] is not None, "testbench reached the end of its "
@@ -254,7 +318,7 @@ def main():
 
     # MODEL STREAM
     words, word_cycle = driven_words(case, log, chk)
-    samples = acq.resample(words, cfg)
+    samples, run_cfg = resample_segments(chk, words, log)
     sample_cycle = word_cycle[samples.word] + ARRIVAL_MIN
     restart_cycle = word_cycle[samples.restart_word] + ARRIVAL_MIN
     frozen_rise = []
@@ -295,6 +359,7 @@ def main():
     scans = log["scan"]
     scan_pos = 0
     armed_expected = 0
+    outcome = {}
     figure = None
     for cycle, _, kind, data in events:
         if kind == "cfg":
@@ -317,8 +382,10 @@ def main():
             scan_end = scan_pos
             while scan_end < len(scans) and scans[scan_end][0] <= cycle:
                 scan_end += 1
-            armed_expected += check_record(chk, case, model, samples, data,
-                                           scans[scan_pos:scan_end], arms)
+            armed_expected += check_record(chk, case, model, samples,
+                                           run_cfg, data,
+                                           scans[scan_pos:scan_end], arms,
+                                           outcome)
             scan_pos = scan_end
             run = model.runs[-1] if model.runs else None
             if case["target_job"] is not None and run is not None and \
@@ -373,8 +440,35 @@ def main():
                   % figure)
             chk.check(figure < TARGET_CYCLES, "C/A search under 2,000,000 "
                       "cycles", "%d cycles" % figure)
+    check_scenario(chk, case.get("scenario"), model, outcome)
     print("%d passed, %d failed" % (chk.passed, chk.failed))
     return 0 if chk.failed == 0 else 1
+
+
+def check_scenario(chk, scenario, model, outcome):
+    """The run reached the situations the case was written for.
+
+    These checks hold the stimulus to its purpose (a gap that must fall
+    while a job runs, requests that must wait together). They read the
+    model's replay only, never the design.
+    """
+    if not scenario:
+        return
+    order = [run.job.id for run in model.runs]
+    if "order" in scenario:
+        chk.check(order == scenario["order"], "case order of jobs by the "
+                  "rules", "the rules take %s" % order)
+    runs = {run.job.id: run for run in model.runs}
+    for ident, (must_set, must_clear) in scenario.get("flags", {}).items():
+        flags = outcome.get(ident)
+        chk.check(flags is not None and flags & must_set == must_set
+                  and not flags & must_clear, "case flags of job %d" % ident,
+                  "the rules give %s" % (acq.flag_text(flags)
+                                         if flags is not None else "none"))
+    for ident, lost in scenario.get("time_lost", {}).items():
+        chk.check(ident in runs and runs[ident].time_lost == lost,
+                  "case %s time-lost gap while job %d runs"
+                  % ("a" if lost else "no", ident))
 
 
 def check_snap(chk, model, cycle, label, value):
@@ -392,7 +486,8 @@ def check_snap(chk, model, cycle, label, value):
               "; ".join(wrong))
 
 
-def check_record(chk, case, model, samples, record, scans, arms):
+def check_record(chk, case, model, samples, run_cfg, record, scans, arms,
+                 outcome):
     """One presented record; returns 1 if it must have armed."""
     cycle = record["present"]
     words = record.get("RW")
@@ -448,10 +543,12 @@ def check_record(chk, case, model, samples, record, scans, arms):
     model.job_end(cycle)
 
     # Search, arm and record
-    result = acq.search(data, run.job, case["cfg"], case["cram"])
-    arm_value = acq.arm(result, run.job, case["cfg"], case["aid"],
+    cfg = run_cfg[int(samples.run[pos])]
+    result = acq.search(data, run.job, cfg, case["cram"])
+    arm_value = acq.arm(result, run.job, cfg, case["aid"],
                         fields["n_last"], fields["rho_last"])
     flags = model.result_flags(run, result["detected"])
+    outcome[ident] = flags
     job_time = cycle - run.accept
     expected = acq.record_words(run.job, result, arm_value, flags,
                                 run.cap_num, job_time, fields["n_last"],

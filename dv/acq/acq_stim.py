@@ -119,6 +119,7 @@ class Case:
         self.jobs = {}
         self.truth = {}
         self.target_job = None
+        self.scenario = {}
         self.sources = []
         self.sigma = 2.0
         self.if_hz = 0.0
@@ -188,6 +189,15 @@ class Case:
     def tag(self, ch, tag, run=1):
         self.cmd("tag", ch, tag, run)
 
+    def settings(self, cfg):
+        """Write the settings with the stream held for 20 cycles either
+        side, so that no word is near the write."""
+        self.cmd("halt")
+        self.tick(20)
+        self.cmd("cfg", "%x" % acq.pack_acq_cfg(cfg))
+        self.tick(20)
+        self.cmd("stream")
+
     def write(self, directory):
         os.makedirs(directory, exist_ok=True)
         if self.num_words > WORD_MAX:
@@ -210,6 +220,7 @@ class Case:
                  "aid": self.aid, "idx0": self.idx0, "i": i.astype(np.int8),
                  "q": q.astype(np.int8), "idle": idle.astype(np.int8),
                  "cram": self.cram, "jobs": self.jobs,
-                 "truth": self.truth, "target_job": self.target_job}
+                 "truth": self.truth, "target_job": self.target_job,
+                 "scenario": self.scenario}
         with open(os.path.join(directory, "case.pkl"), "wb") as out:
             pickle.dump(state, out)

@@ -26,6 +26,7 @@ $(eval $(call acq_case,surface,3000000))
 $(eval $(call acq_case,target,3000000))
 $(eval $(call acq_case,jobs,3000000))
 $(eval $(call acq_case,detect,4000000))
+$(eval $(call acq_case,rules,2000000))
 
 # The model against independent transcriptions, without the design
 TESTS += acq_model

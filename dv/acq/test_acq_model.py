@@ -242,6 +242,82 @@ def test_control():
                                         model.errors))
 
 
+
+def test_request_rules():
+    count = 300000
+    words = {"idx": np.arange(count), "i": np.ones(count, dtype=np.int64),
+             "q": np.zeros(count, dtype=np.int64),
+             "gap": np.zeros(count, dtype=bool)}
+    samples = acq.resample(words, acq.AcqCfg())
+    model = acq.AcqControl(samples, samples.word + 1,
+                           samples.restart_word + 1, 4)
+    model.set_enable(0, 1)
+    for ch, tag in ((3, 4), (5, 3), (9, 7), (58, 11)):
+        model.set_tag(0, ch, tag)
+
+    def job(ident, **fields):
+        return acq.AcqJob(id=ident, reuse=1, **fields)
+
+    def ask(cycle, ch, tag, ident):
+        model.request(cycle, acq.AcqReq(ch=ch, tag=tag, job=job(ident)))
+        model.advance(cycle)
+
+    def finish(cycle):
+        model.job_end(cycle)
+        model.advance(cycle)
+        return model.current.job.id
+
+    # Requested channels in round-robin order after the one taken last
+    model.push(70000, job(1))
+    model.advance(70000)
+    ask(70010, 9, 7, 2)
+    ask(70011, 5, 3, 3)
+    check(finish(80000) == 3, "channel 5 before 9 after reset")
+    ask(80010, 5, 3, 4)
+    check(finish(81000) == 2, "channel 9 before a new request of 5")
+    check(finish(82000) == 4, "the new request of 5 after 9")
+    ask(82010, 58, 11, 5)
+    check(finish(83000) == 5, "channel 58 alone")
+    ask(83010, 58, 11, 6)
+    ask(83011, 3, 4, 7)
+    check(finish(84000) == 7, "channel 3 before 58 after 58")
+
+    # Arm channels above 59 are stale, detected or not
+    model.push(84010, job(8, arm_en=1, ch=60))
+    model.advance(84010)
+    check(finish(85000) == 8, "host job after a request")
+    for detected in (True, False):
+        flags = model.result_flags(model.current, detected)
+        check(flags & acq.FLAG_STALE and not flags & acq.FLAG_ARMED,
+              "arm channel 60 stale (detected %s)" % detected)
+    check(finish(86000) == 6, "request of 58 after the host job")
+
+    # A time-lost gap flags only a job that would arm
+    for arm_en, detected, expected in ((0, True, acq.FLAG_DETECTED),
+                                       (1, False, 0),
+                                       (1, True, acq.FLAG_DETECTED
+                                        | acq.FLAG_TIME_LOST)):
+        run = acq.JobRun(job=acq.AcqJob(arm_en=arm_en, ch=5, tag=3),
+                         source="push", accept=0, time_lost=True)
+        check(model.result_flags(run, detected) == expected,
+              "time-lost flag with arm_en %d, detected %s"
+              % (arm_en, detected))
+
+    # A job that waits for samples holds while ENABLE is clear
+    model.push(86010, acq.AcqJob(id=9))
+    model.job_end(87000)
+    model.advance(87000)
+    run = model.current
+    model.set_enable(87010, 0)
+    model.advance(180000)
+    check(run.job.id == 9 and run.start < 0 and model.u == 0,
+          "no start while ENABLE is clear")
+    model.set_enable(180000, 1)
+    model.advance(260000)
+    check(run.start > 180000 and run.flags & acq.FLAG_WAITED,
+          "start after ENABLE is set again")
+
+
 def main():
     rng = np.random.default_rng(int(sys.argv[1]) if len(sys.argv) > 1 else 1)
     test_resampler(rng)
@@ -249,6 +325,7 @@ def main():
     test_search(rng)
     test_record()
     test_control()
+    test_request_rules()
     print("%d passed, %d failed" % (PASSED, FAILED))
     return 0 if FAILED == 0 else 1
 

@@ -7,10 +7,12 @@ clock, six cycles per sample. The reference flow is ASAP7.
 
 This version contains the tracking path from the sample pins to correlator
 and measurement records in system memory, with the carrier and code loops
-closed in hardware. The acquisition engine and the lock monitor with recovery
-are not built yet (see Known issues). Until the lock monitor exists, the lock
-flags of a measurement record carry the loop mode and its C/N0 field reads as
-not valid.
+closed in hardware, and the L1/E1 acquisition engine, which searches code
+phase and Doppler with one FFT and arms a channel at the code epoch it finds.
+The lock monitor with autonomous recovery is not built yet (see Known
+issues). Until it exists, the lock flags of a measurement record carry the
+loop mode, its C/N0 field reads as not valid, and narrow acquisition requests
+have no source at the top level.
 
 ## Block diagram
 
@@ -37,7 +39,14 @@ not valid.
                  |         +------v---------+                   |
   o_irq <--------+---------| record writer  |<------------------+
   AXI4 master <------------| AXI4 64-bit    |<-- gap, time-lost, stall events
-                           +----------------+
+                 |         +------^---------+
+                 |                | results            L1 words from the
+                 |         +------+---------------+    block sequencer
+                 +-------->| acquisition engine   |<-------------------
+              jobs         | resampler, 64K ring, |
+                           | radix-2^2 FFT 16K,   |--> arms to the
+                           | accumulator, peaks   |    command arbiter
+                           +----------------------+
 ```
 ## Features
 
@@ -66,6 +75,14 @@ not valid.
 - A measurement latch with a periodic and a one-shot common epoch, snapshots of
   all channels at one sample index, a double-buffered measurement RAM and
   measurement records.
+- An L1/E1 acquisition engine: IF mix and integrate-and-dump resampler to
+  4.096 MSa/s, a 65,536-sample capture ring with capture numbers and an
+  unbroken-sample count, one radix-2^2 single-path delay-feedback FFT of
+  4,096 or 16,384 points shared by the forward and inverse transforms, the
+  stored code spectrum, up to 64 Doppler bins, 24-bit non-coherent sums of up
+  to 16 frames, a streaming peak, second peak and noise floor, an eight-job
+  host queue and a narrow-request map, and arming of a channel from the
+  result.
 - AXI4-Lite registers, and a 64-bit AXI4 record writer into a ring that
   publishes a record only after every write of it has an OKAY response.
 
