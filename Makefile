@@ -27,7 +27,7 @@ endef
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-.PHONY: all test lint elab mutants synth timing pnr timing-engine timing-tlp $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS))
+.PHONY: all test lint elab mutants synth timing pnr timing-engine timing-tlp timing-acq $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS))
 all: lint elab test
 
 # LINT
@@ -119,6 +119,11 @@ timing-engine:
 # The loop processor alone at the slow corner, the same way.
 timing-tlp:
 	bash syn/unit_timing.sh tlp $(BUILD)/timing_tlp $(STAGE)
+
+# The acquisition engine alone at the slow corner after synthesis. Its
+# placement (STAGE=place) does not complete, see the known issues.
+timing-acq:
+	bash syn/unit_timing.sh acq $(BUILD)/timing_acq $(STAGE)
 
 synth:
 	test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }

@@ -110,14 +110,23 @@ module sgn_corr_cram
 
   // GENERATION GROUP
   // A whole 64-bit lane for nine bits would add a register-file column, so
-  // the group stays in the wrapper's flops and is read with the row.
+  // the group stays in the wrapper's flops and is read with the row. Its
+  // read enable is formed from the pulse apart from the row's, gated by the
+  // slot range instead of the reset, so that synthesis cannot merge the two.
+  // The row's enable drives the read pins of 120 macros in the whole block,
+  // and the hold multiplexers of the group behind that net missed the clock
+  // before placement.
+  logic gen_read;
+
+  assign gen_read = i_ra_start && (int'(i_ra_slot) < CH_PER_ENGINE);
+
   sgn_ram_2p #(
       .DEPTH (CH_PER_ENGINE),
       .WIDTH (GEN_W),
       .LANE_W(GEN_W)
   ) u_gen_ram (
       .i_clk  (i_clk),
-      .i_re   (ra_read),
+      .i_re   (gen_read),
       .i_raddr(ROW_AW'(i_ra_slot)),
       .o_rdata(o_gen),
       .i_we   (gen_write),
