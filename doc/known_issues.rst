@@ -18,7 +18,7 @@ built and its tests pass.
      - The engine takes narrow requests from the recovery sequencer, which is
        not built, so ``sgn_top`` ties that input off. Requests, their
        round-robin order, stale drops and the clear by a host ASSIGN, ARM or
-       STOP are tested at the engine's ports (``test-acq_jobs``); the filter
+       STOP are tested at the engine's ports by the acquisition testbench; the filter
        that forms the clear in ``sgn_top`` has no test.
      - none
    * - Acquisition job that waits for ever
@@ -110,6 +110,17 @@ built and its tests pass.
        full-width hold registers of the RAM wrappers are several thousand of
        the flip-flops. ``make pnr`` has not been run, and the whole block is
        far above the 40,000 cells at which it must be laid out unit by unit.
+     - none
+   * - Acquisition engine placement
+     - ``make timing-acq STAGE=place`` stops in detailed placement (DPL-0036):
+       46 buffers are trapped between macros that the automatic macro placer
+       lined up along one edge. It would need pin or fence constraints, and
+       at 177,722 cells the unit is far above the 40,000 cells at which it
+       must be laid out in parts anyway. A timing estimate after global
+       placement, before legalization, gave -240.3 ps on the path from the
+       request table's tag compare through the release of a dropped stale
+       request into the ring's capture number. That release now leaves a
+       register a cycle later, and the estimate has not been run again.
      - none
    * - Timing evidence
      - Timing after synthesis at the slow corner with ideal clocks, data pins

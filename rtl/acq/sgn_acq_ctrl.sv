@@ -454,6 +454,7 @@ module sgn_acq_ctrl
   logic done_pulse_r;
   logic release_end_r;
   logic release_drop;
+  logic release_drop_r;
   logic [31:0] jobs_done_r;
 
   always_ff @(posedge i_clk) begin
@@ -462,11 +463,13 @@ module sgn_acq_ctrl
       last_rec_r    <= '0;
       done_pulse_r  <= 1'b0;
       release_end_r <= 1'b0;
+      release_drop_r <= 1'b0;
       jobs_done_r   <= '0;
     end else begin
       done_pulse_r  <= load_rec;
       // The ring stays frozen for a job that waits at the end of this one.
       release_end_r <= load_rec && !q_waiting;
+      release_drop_r <= release_drop;
       if (load_rec) begin
         rec_valid_r <= 1'b1;
         last_rec_r  <= rec;
@@ -486,9 +489,11 @@ module sgn_acq_ctrl
   // OUTPUTS
   assign o_freeze = (state_r == S_FREEZE);
   // A stale request dropped with nothing else waiting must not leave the
-  // ring frozen, or a much later job would run on old samples.
+  // ring frozen, or a much later job would run on old samples. The release
+  // follows the drop by a cycle, because the drop decision ends a long path
+  // through the request table and the tag compare.
   assign release_drop = (state_r == S_FETCH) && !q_job_valid && !q_waiting && i_frozen;
-  assign o_release = (state_r == S_RELEASE) || release_end_r || release_drop;
+  assign o_release = (state_r == S_RELEASE) || release_end_r || release_drop_r;
   assign o_start = (state_r == S_START);
   assign o_job = job_r;
   assign o_base = base_r;

@@ -108,7 +108,7 @@ expected on the machine.
 | `test` | unit and top-level testbenches with assertions on and random initial state; ends with `N passed, M failed` |
 | `mutants` | the planted-fault runs of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies only) |
 | `synth`, `timing` | ASAP7 synthesis of the whole block with `syn/config.mk`, then static timing of its netlist at the slow corner, outside CI |
-| `timing-engine`, `timing-tlp` | the same for one engine or the loop processor alone (`STAGE=place` adds placement) |
+| `timing-engine`, `timing-tlp`, `timing-acq` | the same for one engine, the loop processor or the acquisition engine alone (`STAGE=place` adds placement, which does not complete for the acquisition engine) |
 | `pnr` | the ASAP7 layout flow, outside CI and not run yet (see Known issues) |
 
 ## Measured results
@@ -127,13 +127,19 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | one transient FIFO overflow | one gap, then no further loss | `make test-top_overflow` |
 | one engine after synthesis, slow corner, 2,715 ps clock | 39,967 cells, 5,469 flip-flops, 13 macros, worst slack +665.6 ps | `make timing-engine` |
 | loop processor after synthesis, slow corner | 100,893 cells, worst slack +428.1 ps | `make timing-tlp` |
+| GPS C/A search, 21 bins, K = 10, N = 4,096, 10 ms already in the ring | 1,733,884 cycles from the push to the record (target under 2,000,000) | `make test-acq_target` |
+| acquisition surfaces against the bit-exact model | every lag of every bin equal for N = 4,096 with K = 1, 2, 10 and N = 16,384 with K = 1, 2 | `make test-acq_surface` |
+| FFT against the bit-exact model | every output equal, both sizes, back to back and with bubbles; 40 cycles from an input to the output it pushes out | `make test-fft` |
+| cold search at the top level, three C/A satellites and one E1 BOC satellite (16,384 points), two absent C/A codes | present satellites found within a quarter chip and one bin, absent codes not detected, every record equal to the model | `make test-top_acq_cold` |
+| arming from a search result | the armed C/A channel pulls in to PLL and tracks | `make test-top_acq_arm` |
+| acquisition engine after synthesis, slow corner | 177,722 cells, 22,061 flip-flops, 61 macros, worst slack +386.1 ps | `make timing-acq` |
 | whole block after synthesis, slow corner, data pins only | 591,220 cells, 92,611 flip-flops, 143 macros; worst setup slack +0.6 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
 | lint, elaboration, the 40 tests and the 19 mutants in a clean clone | about 13 minutes wall time, all passing | `bash .ci/run` (calls `make lint elab test`, then `make mutants`) |
 | planted faults (deliberate test bugs on copies) | 18 of 19 killed, one waived (M07, reasoning only) | `make mutants` |
 
-The remaining performance targets (C/A search time, loss-of-lock latency and
-false rate, BOC side-peak recovery) belong to units that are not built yet
-and have not been measured.
+The remaining performance targets (loss-of-lock latency and false rate, BOC
+side-peak recovery) belong to the lock monitor, which is not built yet, and
+have not been measured.
 
 ## Known issues
 
