@@ -466,9 +466,9 @@ module sgn_acq_ctrl
       release_drop_r <= 1'b0;
       jobs_done_r   <= '0;
     end else begin
-      done_pulse_r  <= load_rec;
+      done_pulse_r   <= load_rec;
       // The ring stays frozen for a job that waits at the end of this one.
-      release_end_r <= load_rec && !q_waiting;
+      release_end_r  <= load_rec && !q_waiting;
       release_drop_r <= release_drop;
       if (load_rec) begin
         rec_valid_r <= 1'b1;
