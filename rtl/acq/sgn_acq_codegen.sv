@@ -26,17 +26,6 @@ module sgn_acq_codegen
 
   localparam logic [BIT_W-1:0] LAST_BIT = '1;
 
-  function automatic logic [LFSR_W-1:0] stage_mask(input logic [LFSR_STG_W-1:0] stages_m1);
-    logic [LFSR_W:0] ones;
-    ones = (LFSR_W + 1)'(2) << stages_m1;
-    return LFSR_W'(ones - 1'b1);
-  endfunction
-
-  function automatic logic [LFSR_W-1:0] lfsr_step(
-      input logic [LFSR_W-1:0] state, input logic [LFSR_W-1:0] taps, input logic [LFSR_W-1:0] mask);
-    return ((state << 1) | LFSR_W'(^(state & taps))) & mask;
-  endfunction
-
   // FRACTION AND CHIP
   // The fraction is kept one step ahead with its carry, so a consumed sample
   // moves the chip from a register and not from the adder.
@@ -96,8 +85,8 @@ module sgn_acq_codegen
   logic [LFSR_W-1:0] lfsr2_nxt;
   logic lfsr_bit;
 
-  assign mask1 = stage_mask(i_code.lfsr1.stages_m1);
-  assign mask2 = stage_mask(i_code.lfsr2.stages_m1);
+  assign mask1 = lfsr_stage_mask(i_code.lfsr1.stages_m1);
+  assign mask2 = lfsr_stage_mask(i_code.lfsr2.stages_m1);
   assign reload1 = period_end || (i_code.lfsr1.reload_en && (next_chip == i_code.lfsr1.reload_idx));
   assign reload2 = period_end || (i_code.lfsr2.reload_en && (next_chip == i_code.lfsr2.reload_idx));
   assign lfsr1_nxt = lfsr_step(lfsr1_r, i_code.lfsr1.taps, mask1);

@@ -176,24 +176,4 @@ package sgn_acq_pkg;
     logic [NUM_CHANNELS-1:0] req_map;
   } acq_status_t;
 
-  // CARRIER TABLE
-  // The 16-entry table of the engines' carrier wipe-off, round(7 * cos) and
-  // round(7 * sin) at the centres of sixteen sectors.
-  function automatic logic signed [3:0] acq_cos(input logic [3:0] idx);
-    case (idx)
-      4'd0, 4'd15: return 4'sd7;
-      4'd1, 4'd14: return 4'sd6;
-      4'd2, 4'd13: return 4'sd4;
-      4'd3, 4'd12: return 4'sd1;
-      4'd4, 4'd11: return -4'sd1;
-      4'd5, 4'd10: return -4'sd4;
-      4'd6, 4'd9: return -4'sd6;
-      default: return -4'sd7;
-    endcase
-  endfunction
-
-  function automatic logic signed [3:0] acq_sin(input logic [3:0] idx);
-    return acq_cos(idx - 4'd4);
-  endfunction
-
 endpackage

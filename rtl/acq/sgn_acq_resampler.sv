@@ -118,8 +118,8 @@ module sgn_acq_resampler
   logic signed [PROD_W-1:0] stage2_q_cos_r;
   logic signed [PROD_W-1:0] stage2_i_sin_r;
 
-  assign cos_value = acq_cos(stage1_sector_r);
-  assign sin_value = acq_sin(stage1_sector_r);
+  assign cos_value = carr_cos(stage1_sector_r);
+  assign sin_value = carr_sin(stage1_sector_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

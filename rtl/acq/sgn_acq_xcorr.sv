@@ -40,7 +40,6 @@ module sgn_acq_xcorr
   localparam int RING_ST = 1 + CAP_RD_LAT;  // ring sample arrives
   localparam int SMP_ST = RING_ST + 1;
   localparam int WIPE_ST = SMP_ST + 1;
-  localparam int TRIG_W = 4;
   localparam int WIPE_PROD_W = ACQ_SMP_W + TRIG_W;
   localparam int WIPE_W = WIPE_PROD_W + 1;
   localparam int BIN_OFF_W = BIN_W + 2;
@@ -235,10 +234,10 @@ module sgn_acq_xcorr
       bank_word_r[s] <= bank_word_r[s-1];
     end
     smp_r <= i_cap_smp;
-    wipe_ic_r <= smp_r.i * acq_cos(tag_r[SMP_ST].carr);
-    wipe_qs_r <= smp_r.q * acq_sin(tag_r[SMP_ST].carr);
-    wipe_qc_r <= smp_r.q * acq_cos(tag_r[SMP_ST].carr);
-    wipe_is_r <= smp_r.i * acq_sin(tag_r[SMP_ST].carr);
+    wipe_ic_r <= smp_r.i * carr_cos(tag_r[SMP_ST].carr);
+    wipe_qs_r <= smp_r.q * carr_sin(tag_r[SMP_ST].carr);
+    wipe_qc_r <= smp_r.q * carr_cos(tag_r[SMP_ST].carr);
+    wipe_is_r <= smp_r.i * carr_sin(tag_r[SMP_ST].carr);
   end
 
   // FFT INPUT

@@ -35,17 +35,6 @@ module sgn_code_gen
   localparam int KB_W = 7;
   localparam int NUM_CODE_TAPS = NUM_TAPS - 1;
 
-  function automatic logic [LFSR_W-1:0] stage_mask(input logic [LFSR_STG_W-1:0] stages_m1);
-    logic [LFSR_W:0] ones;
-    ones = (LFSR_W + 1)'(2) << stages_m1;
-    return LFSR_W'(ones - 1'b1);
-  endfunction
-
-  function automatic logic [LFSR_W-1:0] lfsr_step(
-      input logic [LFSR_W-1:0] state, input logic [LFSR_W-1:0] taps, input logic [LFSR_W-1:0] mask);
-    return ((state << 1) | LFSR_W'(^(state & taps))) & mask;
-  endfunction
-
   localparam int HIST_W = WIN_W - HIST_OFS;
 
   logic                            gen_load;
@@ -137,8 +126,8 @@ module sgn_code_gen
   assign word_gen = ctx_gen_t'(i_word);
 
   // LFSR STEP
-  assign mask1 = stage_mask(i_cfg.lfsr1.stages_m1);
-  assign mask2 = stage_mask(i_cfg.lfsr2.stages_m1);
+  assign mask1 = lfsr_stage_mask(i_cfg.lfsr1.stages_m1);
+  assign mask2 = lfsr_stage_mask(i_cfg.lfsr2.stages_m1);
   assign next_chip = (gen_chip_r == i_cfg.len_m1) ? '0 : gen_chip_r + 1'b1;
   assign reload1 = (next_chip == '0) ||
       (i_cfg.lfsr1.reload_en && (next_chip == i_cfg.lfsr1.reload_idx));

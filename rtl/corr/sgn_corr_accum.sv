@@ -27,36 +27,8 @@ module sgn_corr_accum
     output logic        [   FLAG_CNT_W-1:0] o_snap_flag_cnt
 );
 
-  localparam int TRIG_W = 4;
   localparam int PROD_W = SMP_W + TRIG_W;
   localparam int WIPE_W = PROD_W + 1;
-
-  // Wipe-off table, round(7 * cos(2*pi*(2p+1)/32)) and the matching sine.
-  function automatic logic signed [TRIG_W-1:0] cos_table(input logic [3:0] idx);
-    case (idx)
-      4'd0, 4'd15: return 4'sd7;
-      4'd1, 4'd14: return 4'sd6;
-      4'd2, 4'd13: return 4'sd4;
-      4'd3, 4'd12: return 4'sd1;
-      4'd4, 4'd11: return -4'sd1;
-      4'd5, 4'd10: return -4'sd4;
-      4'd6, 4'd9:  return -4'sd6;
-      default:     return -4'sd7;
-    endcase
-  endfunction
-
-  function automatic logic signed [TRIG_W-1:0] sin_table(input logic [3:0] idx);
-    case (idx)
-      4'd0, 4'd7:   return 4'sd1;
-      4'd1, 4'd6:   return 4'sd4;
-      4'd2, 4'd5:   return 4'sd6;
-      4'd3, 4'd4:   return 4'sd7;
-      4'd8, 4'd15:  return -4'sd1;
-      4'd9, 4'd14:  return -4'sd4;
-      4'd10, 4'd13: return -4'sd6;
-      default:      return -4'sd7;
-    endcase
-  endfunction
 
   function automatic logic [FLAG_CNT_W-1:0] sat_add(input logic [FLAG_CNT_W-1:0] count,
                                                     input logic [DROP_W:0] inc);
@@ -119,10 +91,10 @@ module sgn_corr_accum
 
   // WIPE-OFF PRODUCTS
   always_ff @(posedge i_clk) begin
-    prod_ic_r <= i_bundle.si * cos_table(i_bundle.carr_idx);
-    prod_qs_r <= i_bundle.sq * sin_table(i_bundle.carr_idx);
-    prod_qc_r <= i_bundle.sq * cos_table(i_bundle.carr_idx);
-    prod_is_r <= i_bundle.si * sin_table(i_bundle.carr_idx);
+    prod_ic_r <= i_bundle.si * carr_cos(i_bundle.carr_idx);
+    prod_qs_r <= i_bundle.sq * carr_sin(i_bundle.carr_idx);
+    prod_qc_r <= i_bundle.sq * carr_cos(i_bundle.carr_idx);
+    prod_is_r <= i_bundle.si * carr_sin(i_bundle.carr_idx);
     wipe_i_r  <= WIPE_W'(prod_ic_r) + WIPE_W'(prod_qs_r);
     wipe_q_r  <= WIPE_W'(prod_qc_r) - WIPE_W'(prod_is_r);
   end

@@ -498,6 +498,40 @@ package sgn_pkg;
     logic [MEAS_CH_REC_UNITS*REC_UNIT_BEATS-1:1][AXI_DW-1:0] body;  // words 1 and up
   } meas_rec_t;
 
+  // CARRIER TABLE
+  // round(7 * cos) and round(7 * sin) at the centres of sixteen sectors, used
+  // by every carrier wipe-off.
+  localparam int TRIG_W = 4;
+
+  function automatic logic signed [TRIG_W-1:0] carr_cos(input logic [3:0] idx);
+    case (idx)
+      4'd0, 4'd15: return 4'sd7;
+      4'd1, 4'd14: return 4'sd6;
+      4'd2, 4'd13: return 4'sd4;
+      4'd3, 4'd12: return 4'sd1;
+      4'd4, 4'd11: return -4'sd1;
+      4'd5, 4'd10: return -4'sd4;
+      4'd6, 4'd9:  return -4'sd6;
+      default:     return -4'sd7;
+    endcase
+  endfunction
+
+  function automatic logic signed [TRIG_W-1:0] carr_sin(input logic [3:0] idx);
+    return carr_cos(idx - 4'd4);
+  endfunction
+
+  // LFSR STEP
+  function automatic logic [LFSR_W-1:0] lfsr_stage_mask(input logic [LFSR_STG_W-1:0] stages_m1);
+    logic [LFSR_W:0] ones;
+    ones = (LFSR_W + 1)'(2) << stages_m1;
+    return LFSR_W'(ones - 1'b1);
+  endfunction
+
+  function automatic logic [LFSR_W-1:0] lfsr_step(
+      input logic [LFSR_W-1:0] state, input logic [LFSR_W-1:0] taps, input logic [LFSR_W-1:0] mask);
+    return ((state << 1) | LFSR_W'(^(state & taps))) & mask;
+  endfunction
+
   // RAM WRAPPERS
   // Arrays above this size map to memory macros, smaller ones to flops.
   localparam int RAM_FLOP_MAX_BITS = 4096;
