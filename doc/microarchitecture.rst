@@ -113,6 +113,11 @@ engines.
      - interrupt sources
    * - ``o_gap_count``, ``o_gap_samples``, ``o_time_lost``
      - saturating statistics and the live time-lost flag of the last marker
+   * - ``o_word_valid``, ``o_word_idx``, ``o_word_smp``, ``o_word_gap``,
+       ``o_word_lost``
+     - the acquisition tap: every word written into a block (L1 part), one
+       cycle after the write decision, with the gap and time-lost in front of
+       it, words discarded before they are written counted in that gap
 
 Slot bus timing:
 
