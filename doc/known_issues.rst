@@ -93,6 +93,13 @@ built and its tests pass.
      - Not set up yet. The requirements add them once every unit runs at the
        top level.
      - none
+   * - CI wall time
+     - A clean-clone ``.ci/run`` takes about 18.5 minutes on this machine,
+       above the ten minutes that the requirements aim at for ``lint``,
+       ``test`` and ``elab``. The top-level runs of 20 to 30 ms of samples
+       (closed loops and acquisition, two to seven minutes each) dominate,
+       and the mutant runs add about five minutes.
+     - none
    * - 10 ppm slow processing clock
      - Takes about 30 minutes of simulation, so it runs outside the default
        suite. Its last run lost 54 of 9,820,884 sample periods in one gap

@@ -161,5 +161,5 @@ any of them was run. The other 15 are drawn with their units.
   the channel just taken while another waits, and kills it; the row names that
   target.
 
-The last full ``make mutants`` run killed 18 of the 19 rows and accepted the
+The last full ``make mutants`` run killed 25 of the 26 rows and accepted the
 waiver of M07.

@@ -134,8 +134,8 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | arming from a search result | the armed C/A channel pulls in to PLL and tracks | `make test-top_acq_arm` |
 | acquisition engine after synthesis, slow corner | 177,722 cells, 22,061 flip-flops, 61 macros, worst slack +386.1 ps | `make timing-acq` |
 | whole block after synthesis, slow corner, data pins only | 591,220 cells, 92,611 flip-flops, 143 macros; worst setup slack +0.6 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
-| lint, elaboration, the 40 tests and the 19 mutants in a clean clone | about 13 minutes wall time, all passing | `bash .ci/run` (calls `make lint elab test`, then `make mutants`) |
-| planted faults (deliberate test bugs on copies) | 18 of 19 killed, one waived (M07, reasoning only) | `make mutants` |
+| lint, elaboration, the 50 tests and the 26 mutants in a clean clone | about 18.5 minutes wall time, all passing | `bash .ci/run` (calls `make lint elab test`, then `make mutants`) |
+| planted faults (deliberate test bugs on copies) | 25 of 26 killed, one waived (M07, reasoning only) | `make mutants` |
 
 The remaining performance targets (loss-of-lock latency and false rate, BOC
 side-peak recovery) belong to the lock monitor, which is not built yet, and
