@@ -111,34 +111,29 @@ built and its tests pass.
        outside the default suite. Their last runs passed.
      - none (run by hand: ``make test-top_loop_e1``, ``make test-top_loop_pilot``)
    * - Synthesis and layout of the whole block
-     - ``make synth`` runs to completion with the memory macros: 591,220
-       cells, 92,611 flip-flops and 143 macros. The engine command rows take
-       120 of the macros (``fakeregfile_64x64``, 8 of 64 words used), and the
-       full-width hold registers of the RAM wrappers are several thousand of
-       the flip-flops. ``make pnr`` has not been run, and the whole block is
-       far above the 40,000 cells at which it must be laid out unit by unit.
-     - none
-   * - Acquisition engine placement
-     - ``make timing-acq STAGE=place`` stops in detailed placement (DPL-0036):
-       46 buffers are trapped between macros that the automatic macro placer
-       lined up along one edge. It would need pin or fence constraints, and
-       at 177,722 cells the unit is far above the 40,000 cells at which it
-       must be laid out in parts anyway. A timing estimate after global
-       placement, before legalization, gave -240.3 ps on the path from the
-       request table's tag compare through the release of a dropped stale
-       request into the ring's capture number. That release now leaves a
-       register a cycle later, and the estimate has not been run again.
+     - ``make synth`` runs to completion with the memory macros: 765,326
+       cells, 114,623 flip-flops and 196 macros, of which the acquisition
+       engine has 61. The engine command rows take 120 macros
+       (``fakeregfile_64x64``, 8 of 64 words used), and the full-width hold
+       registers of the RAM wrappers are several thousand of the
+       flip-flops. The acquisition request table is removed by synthesis
+       because its input is tied off at the top. ``make pnr`` has not been
+       run, and the whole block is far above the 40,000 cells at which it
+       must be laid out unit by unit.
      - none
    * - Timing evidence
      - Timing after synthesis at the slow corner with ideal clocks, data pins
-       only: the whole block meets 368.28 MHz by only +0.6 ps (``make
-       timing`` after ``make synth``). The worst path ends behind the read
-       enable of the engine command RAMs, which synthesis merges for all ten
-       engines into one unbuffered net driving 120 macro pins, because it
-       does not see the load of macro pins. ``fe_clk`` has +11,388 ps. One
-       engine alone has +665.6 ps (``make timing-engine``) and the loop
-       processor +428.1 ps (``make timing-tlp``). Hold, the fast corner,
-       placement and routing of the whole block were not timed.
+       only: the whole block meets 368.28 MHz with +118.3 ps (``make timing``
+       after ``make synth``). The worst path ends behind the read enable of
+       the engine command RAMs, which synthesis merges for all ten engines
+       into one unbuffered net into 121 pins, because it does not see the
+       load of macro pins. The first synthesis with the acquisition engine
+       missed by -35.2 ps on that net into the generation-group flops, which
+       now read with an enable of their own. ``fe_clk`` has +11,388 ps. One
+       engine alone has +665.6 ps (``make timing-engine``), the loop
+       processor +428.1 ps (``make timing-tlp``) and the acquisition engine
+       +386.1 ps (``make timing-acq``). Hold, the fast corner, placement and
+       routing of the whole block were not timed.
      - none
    * - Generation group in flip-flops
      - Four command groups of each engine share a macro-backed row, written

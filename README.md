@@ -133,7 +133,7 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | cold search at the top level, three C/A satellites and one E1 BOC satellite (16,384 points), two absent C/A codes | present satellites found within a quarter chip and one bin, absent codes not detected, every record equal to the model | `make test-top_acq_cold` |
 | arming from a search result | the armed C/A channel pulls in to PLL and tracks | `make test-top_acq_arm` |
 | acquisition engine after synthesis, slow corner | 177,722 cells, 22,061 flip-flops, 61 macros, worst slack +386.1 ps | `make timing-acq` |
-| whole block after synthesis, slow corner, data pins only | 591,220 cells, 92,611 flip-flops, 143 macros; worst setup slack +0.6 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
+| whole block after synthesis, slow corner, data pins only | 765,326 cells, 114,623 flip-flops, 196 macros; worst setup slack +118.3 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
 | lint, elaboration, the 50 tests and the 26 mutants in a clean clone | about 18.5 minutes wall time, all passing | `bash .ci/run` (calls `make lint elab test`, then `make mutants`) |
 | planted faults (deliberate test bugs on copies) | 25 of 26 killed, one waived (M07, reasoning only) | `make mutants` |
 
