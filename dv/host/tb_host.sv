@@ -35,16 +35,7 @@ module tb_host;
   localparam int NUM_COEFS = 7;
 
   // ACQUISITION REGISTERS AND INTERRUPTS
-  localparam logic [15:0] REG_ACQ_CTRL = 16'h0C00;
-  localparam logic [15:0] REG_ACQ_IF = 16'h0C04;
-  localparam logic [15:0] REG_ACQ_RS_RATE = 16'h0C08;
-  localparam logic [15:0] REG_ACQ_RS_PERIOD = 16'h0C0C;
-  localparam logic [15:0] REG_ACQ_STATUS = 16'h0C10;
-  localparam logic [15:0] REG_ACQ_UNBROKEN = 16'h0C14;
-  localparam logic [15:0] REG_ACQ_PUSH_DROP = 16'h0C18;
-  localparam logic [15:0] REG_ACQ_JOBS_DONE = 16'h0C1C;
-  localparam logic [15:0] REG_ACQ_REQ_LO = 16'h0C20;
-  localparam logic [15:0] REG_ACQ_REQ_HI = 16'h0C24;
+  // The others come from sgn_tb_pkg; the staging registers are named here.
   localparam logic [15:0] REG_JOB_CODE = 16'h0C40;
   localparam logic [15:0] REG_JOB_LFSR1_A = 16'h0C44;
   localparam logic [15:0] REG_JOB_LFSR1_B = 16'h0C48;
@@ -62,9 +53,6 @@ module tb_host;
   localparam logic [15:0] REG_JOB_PERIOD0_LO = 16'h0C78;
   localparam logic [15:0] REG_JOB_PERIOD0_HI = 16'h0C7C;
   localparam logic [15:0] REG_JOB_PER_AID = 16'h0C80;
-  localparam logic [15:0] REG_JOB_PUSH = 16'h0C84;
-  localparam logic [15:0] REG_ACQ_RESULT0 = 16'h0CC0;
-  localparam int NUM_RESULT_REGS = 16;
   localparam logic [31:0] ACQ_CTRL_AT_RESET = 32'h0000_0500;
   localparam logic [31:0] RS_RATE_AT_RESET = 32'h1115_5667;
   localparam logic [31:0] RS_PERIOD_AT_RESET = 32'h0EFC_4000;
@@ -960,7 +948,7 @@ module tb_host;
     reg_expect(REG_ACQ_REQ_LO, 32'h0, {" ACQ_REQ_LO ", when});
     reg_expect(REG_ACQ_REQ_HI, 32'h0, {" ACQ_REQ_HI ", when});
     reg_expect(REG_JOB_PUSH, 32'h0, {" JOB_PUSH ", when});
-    for (int i = 0; i < NUM_RESULT_REGS; i++)
+    for (int i = 0; i < ACQ_RESULT_REGS; i++)
     reg_expect(REG_ACQ_RESULT0 + 16'(4 * i), 32'h0, $sformatf(" ACQ_RESULT%0d %s", i, when));
     foreach (rw_regs[i]) reg_expect(rw_regs[i].addr, rw_regs[i].reset, {" reset ", when});
     check(irq == 1'b0, {"o_irq after reset ", when});
@@ -1833,7 +1821,7 @@ module tb_host;
       for (int w = 1; w < 8; w++) last_rec.body[w] = words[w];
       acq_last_rec_in <= last_rec;
       @(posedge clk);
-      for (int i = 0; i < NUM_RESULT_REGS; i++)
+      for (int i = 0; i < ACQ_RESULT_REGS; i++)
       reg_expect(REG_ACQ_RESULT0 + 16'(4 * i), words[i/2][32*(i%2)+:32], $sformatf(
                  " ACQ_RESULT%0d", i));
     end
