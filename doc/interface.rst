@@ -389,6 +389,13 @@ next dump sample and that epoch is treated as epoch t (``slewed``, and
 later one replaces it. A rate update and a code offset in the same epoch
 both apply.
 
+An offset with ``sec_set`` also gives the epoch in which it is active the
+secondary index ``sec_idx``, and the epochs after it continue from there. A
+tap on the other side of an epoch boundary from the prompt always uses the
+prompt's index plus or minus one, so near the start and the end of that epoch
+the taps within a chip of the boundary see the index next to the prompt's.
+The dump of that epoch is ``slewed``, so the loop processor skips it.
+
 Arm and start
 ~~~~~~~~~~~~~
 
@@ -456,8 +463,8 @@ then differs from the requested one, which the record flags as moved. The
 same holds when the target falls in a gap.
 
 At the marked sample the sixty snapshots are written into one bank of the
-double-buffered measurement RAM, with each channel's entry of the mode array
-(the lock monitor's register array later) copied in the cycle the first
+double-buffered measurement RAM, with each channel's entry of the lock
+monitor's register array copied in the cycle the first
 snapshot of the set arrives. An entry whose tag differs from the snapshot's tag
 is written as zero C/N0, C/N0 not valid and zero flags. Once the set is
 complete the latch presents one measurement header record and one channel
@@ -500,6 +507,11 @@ only writer of the engine command RAMs.
      - host
      - writes the loop settings of the channel in the loop processor; it is
        not an engine command and leaves the tag unchanged
+   * - LOCK
+     - host
+     - writes the lock settings of the channel in the lock monitor and the
+       sequencer, and with ``start`` raises a partner start; it is not an
+       engine command and leaves the tag unchanged
 
 Every change of tag reinitializes the channel at its next read-ahead. A
 stopped channel makes no dumps and does not accumulate. A dump already made
@@ -601,6 +613,14 @@ with the fresh state. The first dump after any other ``LOOP`` command realigns
 the channel: ``pos`` is computed as at a reinitialization and ``ok`` is
 cleared, and the filter state, mode, ``fsm``, ``psm``, ``cnt`` and the previous
 prompt are kept, so a new edge or coherent length does not lose the frequency.
+
+The lock monitor sends bit and secondary edges (channel, tag, epoch). The
+loop processor holds the newest edge of each channel, and a ``LOOP`` command
+to the channel discards a held edge. At the channel's next dump taken from
+the queue the held edge is used up: if the dump's tag equals the edge's tag,
+the settings get edge valid set and the edge epoch, and the channel is
+realigned at that dump as after a ``LOOP`` command, otherwise the edge is
+discarded.
 
 Per dump
 ~~~~~~~~
@@ -727,8 +747,8 @@ whether an interval closed with discriminators, ``phi``, ``ferr`` and ``D`` of
 that close (0 otherwise) and the mode after it.
 The TLP also keeps the mode array, one ``lock_entry_t`` per channel with the
 tag and flags of its last dump (flag bit 0 loop enabled, bits 2:1 mode, the
-others 0), all zero after reset. The C/N0 fields read as not valid until the
-lock monitor exists.
+others 0), all zero after reset. The lock monitor merges it into its register
+array.
 
 Acquisition engine
 ------------------
@@ -997,6 +1017,375 @@ the final window search once its data are held. The C/A search of 21 bins with
 K = 10 and N = 4,096 must finish in under 2,000,000 cycles from the push when
 the ring already holds 10 ms and no other job runs or waits.
 
+Lock monitor
+------------
+
+The lock monitor takes every loop report of the loop processor, keeps its own
+state for each channel, and decides whether the channel still tracks the
+signal it was started on. It raises actions for the recovery sequencer, gives
+bit and secondary edges to the loop processor, and keeps the register array
+of C/N0 and lock flags that the measurement latch copies. The arithmetic below
+is exact. ``>>>`` rounds toward minus infinity, products are exact, sums
+saturate at the width given, and ``bitlen(m)`` is the number of bits of the
+unsigned value m (0 for 0).
+
+Settings
+~~~~~~~~
+
+Each channel has lock settings (``lock_cfg_t``) written by the ``LOCK``
+command from ``LOCK_CFG`` and ``LOCK_CODE_OFS``: recovery enable, BOC
+side-peak test, cross-correlation test (``xc_weak``), pilot, lock profile (0
+to 3), requeue template (0 or 1), bit length ``bit_len`` in epochs (0 taken as
+1), partner channel and its valid bit, the epoch ratio R (partner epoch length
+over the channel's own, 0 taken as 1) and the signed code offset of partner
+arms. A lock profile (``lock_prof_t``) is written by ``LPROF_CMD``. All are
+zero after reset. The ``LOCK`` command does not change the tag and does not
+reinitialize the channel, and the new settings apply from the next report
+taken. The lock monitor also records, from the command RAM writes of the
+arbiter, each channel's band and secondary code (``CRAM_CFG``), and its
+carrier rate, arm epoch and arm secondary index (``CRAM_ARM``, and the
+carrier rate of ``CRAM_UPD``).
+
+In the rules below P is the channel's lock profile, r the report, ``pwr[x]``
+the report's tap powers, (I, Q) its raw prompt, and ``skip`` any of the flags
+``late``, ``gap``, ``time_lost``, ``slewed`` and ``dump_lost``. A profile
+field written as 0 is taken as 1 where the text says so.
+
+Reports
+~~~~~~~
+
+Reports enter a queue of 64 entries and are processed one at a time in
+order, each completely before the next. A report that finds the queue full is
+dropped and counted in ``LOCK_DROP``. A channel is reinitialized by its first
+report after reset and by a report whose tag differs from the stored tag: its
+whole state is cleared, the tag is stored, ``e0 = r.epoch``, the previous
+epoch is taken as ``r.epoch - 1``, the hold-off starts and its register-array
+entry becomes the tag with zero C/N0, C/N0 not valid and zero flags. A report
+with the ``first`` flag also restarts the hold-off, with the window sums,
+the low-window count and the loss state cleared. Let ``cont`` be set when
+``r.epoch`` is the previous epoch plus one (mod 2^16). The previous epoch is
+then set to ``r.epoch``.
+
+Noise floor
+~~~~~~~~~~~
+
+``nf`` (2^-8 units of tap power) and a count ``nc`` (0 to 255) follow the
+noise tap on every report:
+
+::
+
+   s  = min(bitlen(nc), P.nf_k)
+   nf = nf + (((pwr[N] << 8) - nf) >>> s)
+   nc = min(nc + 1, 255)
+
+so the first report sets ``nf`` and the next ones average with a growing
+time constant up to ``2^nf_k`` reports.
+
+Outage and hold-off
+~~~~~~~~~~~~~~~~~~~
+
+Reports are grouped into windows of ``P.out_w`` reports (0 taken as 1)
+counted from the reinitialization. Each window sums ``pwr[P]``, ``pwr[VE]``
+and ``pwr[VL]`` into ``wp``, ``wve`` and ``wvl``. At the report that ends a
+window, unless the channel is lost:
+
+* During the hold-off, the hold-off ends when ``wp > wve`` and ``wp > wvl``,
+  or when it has lasted ``P.hold_max`` windows (0 and 1 end it at its first
+  window). Its end sets the code-lock flag.
+* Otherwise the window is low when ``(wp << 12) < P.out_th * nf``. A low
+  window increments the low-window count and any other window clears it. When
+  the count reaches ``P.out_n`` (0 taken as 1) the channel is lost: the
+  action ``LOSS`` (cause 1, outage) is raised, the code-lock and phase-lock
+  flags and C/N0 valid are cleared, and no window is tested again until the
+  hold-off restarts.
+
+``out_th`` is therefore the threshold on the window sum in 2^-4 of the
+per-report noise floor. The sums then restart.
+
+Bit sync
+~~~~~~~~
+
+With B the channel's bit length, every report has the bit position ``pos =
+(r.epoch - e0) mod B``. For a data channel (pilot clear) with B of 2 or more
+and no bit sync yet, a report is a transition candidate when the loop mode of
+the report is PLL, ``cont`` holds, ``skip`` is clear and the previous
+report's sign is valid. A candidate whose sign of I (set for I < 0) differs
+from the previous report's sign increments bin ``pos`` of a histogram of B
+bins (6 bits each). The maximum bin, its count and the runner-up count are
+kept as bins increment: with v the new count, if the bin is the maximum bin
+its count becomes v, otherwise if v exceeds the maximum count the old maximum
+count becomes the runner-up and the bin becomes the maximum, otherwise if v
+exceeds the runner-up it becomes the runner-up. Bit sync is found when the
+maximum count is at least ``P.bs_min`` and exceeds the runner-up by at least
+``P.bs_gap``. A histogram whose maximum count reaches 63 without sync is
+cleared. The sign of every report is kept as the previous sign, valid when
+the mode is PLL and ``skip`` is clear. A data channel with B = 1 finds bit
+sync at its first report in PLL mode, with edge bin 0.
+
+At bit sync the edge bin is the maximum bin, the sync flag is set and the
+edge ``e0 + edge bin`` is sent to the loop processor and the sequencer.
+
+Secondary sync
+~~~~~~~~~~~~~~
+
+A pilot channel whose secondary code has S = ``sec_len_m1 + 1`` of 2 or more
+looks for the secondary phase. Its replica index u is the index the engine
+uses in the report's epoch: at the reinitialization ``u = (arm sec_idx +
+r.epoch - arm epoch) mod S``, and at every later report u advances by
+``r.epoch - previous epoch`` modulo S. A jump of S epochs or more stops the
+search until the next reinitialization. Each report gives the raw secondary
+sign ``y = (I < 0) xor c[u]``, where c is the channel's secondary code. The
+last S values of y are kept, with y0 the newest, and their count restarts at
+1 whenever the report is not in PLL mode, ``cont`` fails or ``skip`` is set.
+
+When S values are held and the channel has no secondary sync, the offsets d =
+0 to S-1 are tried, one per cycle:
+
+::
+
+   a(d) = number of j in 0..S-1 with y_j == c[(u - j + d) mod S]
+
+Sync is found at the lowest d with ``a(d) = S`` or ``a(d) = 0``. The sync
+flag is set. If d is not 0 the action ``SEC_SET`` is raised with the index
+``(u + 2 + d) mod S`` of epoch ``r.epoch + 2``. The edge sent to the loop
+processor and the sequencer is the epoch at or after ``r.epoch + 2`` whose
+corrected index is 0, that is ``r.epoch + 2 + ((S - x) mod S)`` with x the
+index of epoch ``r.epoch + 2``. No search runs again until the next
+reinitialization.
+
+C/N0 and phase lock
+~~~~~~~~~~~~~~~~~~~
+
+From the report after the one that finds sync, the narrowband-wideband power
+ratio runs over intervals of M reports: M = B and intervals aligned to the bits for a data
+channel, and M = ``P.nw_m`` (0 taken as 1) counted from the first report after
+sync for a pilot. With q the report's place in its interval:
+
+::
+
+   q == 0:      sI = sQ = sW = 0, ok = 1
+   every report ok = ok and not skip and (q == 0 or cont)
+                sI += I >>> 8,  sQ += Q >>> 8,  sW += pwr[P]
+   q == M - 1 and ok:
+                ANB += sI^2 + sQ^2,  AND += sI^2 - sQ^2,  AWB += sW,  n += 1
+
+When n reaches ``P.nw_k`` (0 taken as 1) the estimate is made, and ANB, AND,
+AWB and n are cleared. With ``A = ANB - AWB`` and ``B' = M * AWB - ANB``:
+
+* A <= 0 gives C/N0 0 and B' <= 0 gives C/N0 255.
+* Otherwise ``e = bitlen(A) - bitlen(B')``, the larger of the two is shifted
+  right by |e| so both have the same bit length, then both are shifted right
+  by ``max(0, bitlen - 18)``. ``z = ratio(A', B'')`` is the CORDIC linear
+  ratio of the loop processor (CORDIC section), between 2^14 and 2^16. With
+  ``b = bitlen(z)`` and the six bits of z below its leading one as the index
+  i, ``lg = 1024 * (e + b - 16) + LOG2[i]``, where ``LOG2[i] = round(1024 *
+  log2(1 + (i + 0.5) / 64))``, and ``C/N0 = clamp(((lg * 12330) >>> 20) +
+  P.cn0_bias, 0, 255)`` in 0.25 dB-Hz.
+
+The estimate sets C/N0 and C/N0 valid, except that a lost channel keeps
+C/N0 not valid. The phase-lock flag
+becomes ``(AND << 8) > P.pli_th * ANB``. ``cn0_bias`` is ``-10 log10(T)`` in
+0.25 dB for the epoch length T (120 for 1 ms). A data channel with B = 1 reads
+C/N0 0.
+
+Each bit end (q = M - 1) of a data channel with bit sync gives a bit event
+with the sign of sI, the report's dump sample index as the bit end, and valid
+when ``ok`` is set and the mode is PLL.
+
+Slips and side peaks
+~~~~~~~~~~~~~~~~~~~~
+
+A report that closed an interval in PLL mode with ``|phase_err| > P.slip_th``
+increments the two-bit slip count (wrapping) in the flags.
+
+For a channel with ``boc`` set, every report with ``skip`` clear counts into a
+window of ``P.sp_w`` reports (0 taken as 1): the count of reports with
+``pwr[VE] > pwr[P]`` or ``pwr[VL] > pwr[P]``, and the sums of ``pwr[VE]`` and
+``pwr[VL]``. At the end of a window whose count is at least ``P.sp_n`` (0 taken
+as 1) the action ``SIDE_PEAK`` is raised with direction 1 (advance) when the
+very-early sum is the larger and 2 (retard) otherwise. The window then
+restarts.
+
+Cross-correlation
+~~~~~~~~~~~~~~~~~
+
+``XC_TABLE_L1`` and ``XC_TABLE_L5`` each name up to eight strong channels of
+their band. Every bit event of a channel named in its band's table shifts its
+sign and valid bit into that entry's 32-bit history and records its bit end.
+A bit event whose tag differs from the tag stored with the entry clears the
+history first.
+
+A valid bit event of a channel with ``xc_weak`` set is then compared with
+every entry j of its band in order. Entry j is eligible when it is valid,
+names another channel s, holds at least one bit, the Doppler test passes and
+the C/N0 of s in the register array is at least the weak channel's plus
+``XC_GAP`` (values of entries whose C/N0 is not valid are taken as 0). The
+Doppler test takes ``D = rate(w) - rate(s)`` as a signed 32-bit value. With
+``XC_MOD`` zero, ``m = |D|``. Otherwise ``q = (D * XC_INV) >>> 32`` (``XC_INV``
+unsigned), ``r = D - q * XC_MOD`` brought into 0 to ``XC_MOD - 1`` by adding or
+subtracting ``XC_MOD`` once, and ``m = min(r, XC_MOD - r)``. It passes when
+``m <= XC_TOL``. With ``h = XC_BIT`` and ``d`` the strong bit end minus the
+weak bit end, the weak bit meets the strong bit k (0 the newest, k = 0, 1 or
+2) when ``|d - k * h| < h / 2``, taking the lowest such k.
+
+For an eligible entry whose bit k is valid, the pair's counts advance: the
+window count n and, when the signs are equal, the agreement count a. When n
+reaches ``XC_LEN`` the window is qualifying when ``a >= XC_HI`` or ``a <=
+XC_LO``, and a qualifying window increments the pair's window count while any
+other clears it, and n and a restart. When the window count reaches
+``XC_WINDOWS`` the action ``XCORR`` is raised with the strong channel s, and
+the counts of all pairs of the weak channel are cleared. For an entry that is
+not eligible, or whose bit k is missing or not valid, the pair's three counts
+are cleared. The defaults (32 bits, 28 and 4, 24 windows) require 768 bits of
+agreement, longer than any run of navigation data that satellites share. A
+pilot channel is never tested.
+
+Register array and stalls
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register array holds one ``lock_entry_t`` per channel: the tag, C/N0 and
+its valid bit, and the flags (0 loop enabled and 2:1 mode, taken from the
+loop processor's mode array when its tag is the same and 0 otherwise, 3 code
+lock, 4 phase lock, 5 bit or secondary sync, 7:6 slip count). An entry
+changes when its report's processing ends. ``LOCK_STATE`` reads it.
+
+When the input has been stalled (``STATUS.STALLED``) for ``LOCK_STALL``
+consecutive cycles (0 never), every entry's C/N0 valid, code-lock and
+phase-lock flags are cleared in one cycle, and the sequencer gets ``LOSS``
+(cause 2, stall) for every channel whose code-lock flag was set. Each such
+channel is lost as from its next report.
+
+Actions raised by one report go to the sequencer in the order loss, side
+peak, cross-correlation, secondary index, through a queue of eight entries.
+An action that finds it full is dropped and counted in ``LOCK_DROP``.
+
+Recovery sequencer
+------------------
+
+The recovery sequencer turns actions into channel commands, narrow
+acquisition requests and event records. It owns the sequencer port of the
+command arbiter, which it shares with the arms of the acquisition engine.
+Acquisition arms go first.
+
+Requests
+~~~~~~~~
+
+Every action raises an event and, where recovery applies, a request. Recovery
+applies when ``REC_CTRL.ENABLE`` and the channel's ``rec_en`` are set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - action
+     - event
+     - request
+   * - ``LOSS``
+     - ``EV_LOSS``
+     - requeue for an L1/E1 channel, partner start for an L5/E5a channel
+       with a partner, drop otherwise
+   * - ``XCORR``
+     - ``EV_FALSE_LOCK`` (kind 2, strong channel)
+     - as for ``LOSS``
+   * - ``SIDE_PEAK``
+     - ``EV_FALSE_LOCK`` (kind 1, direction)
+     - re-center
+   * - ``SEC_SET``
+     - ``EV_SEC_SYNC`` (index)
+     - index correction
+
+A ``LOCK`` command with ``start`` set raises a partner start for a channel
+with a partner, with the channel's current tag, whatever the enables.
+
+Each kind of request is a 60-bit map with the tag of the report that raised
+it, its direction or index, and for requeues a failure count. A new request
+replaces a waiting one of the same kind and channel. A host ``ASSIGN``,
+``ARM`` or ``STOP`` accepted for a channel clears all its requests, its
+failure count and its wait for a result. The sequencer takes one request at
+a time, in the order index correction, re-center, requeue, partner start, and
+within a kind the lowest waiting channel above the one taken last, wrapping.
+A request whose tag differs from the channel's tag in ``CH_STATE`` when it is
+taken is dropped with no command and no event.
+
+A command of the sequencer is applied when, in the cycle the arbiter takes
+it, the channel's tag equals the command's tag. Otherwise the arbiter
+discards it, and the sequencer drops the request with no event.
+
+Actions
+~~~~~~~
+
+* Index correction: ``OFFSET`` with rate 0, epoch ``r.epoch + 2`` and
+  ``sec_set`` with the index.
+* Re-center: ``OFFSET`` with epoch ``r.epoch + 2`` and rate ``+slew`` for
+  direction 1 or ``-slew`` for direction 2, with ``slew`` from the channel's
+  lock profile. ``EV_RECENTER`` (direction) follows once it is applied.
+* Requeue: a ``STOP`` if the channel is running, then a narrow request to the
+  acquisition engine with the channel and its tag after the stop, and
+  ``EV_REQUEUE`` (failure count, bit 8 set for a warm search). The channel
+  then waits for its result. With F the failure count, the template is the
+  channel's and the search uses ``nbins`` while ``F < max_narrow``,
+  ``nbins_warm`` while ``F < max_narrow + max_warm``, and otherwise the
+  channel is dropped instead (``EV_DROP``, cause 2).
+* Drop: a ``STOP`` if the channel is running and ``EV_DROP`` (cause 1).
+* Partner start: waits while the partner p's register-array entry has a tag
+  other than p's current tag or no code lock, and is then taken as below.
+
+The narrow job is built from the template and the channel. It has the
+template's identifier, N, K, bin count, step, exclusion, scales, thresholds,
+replica rate, ``code_rate0``, ``period0`` and ``per_aid``, the code of the
+channel's last ``ASSIGN`` (source, BOC, length, memory base, both LFSRs), the
+centre ``rate(c) - ACQ_IF``, every lag, no reuse, and an arm of the channel
+with epoch 0 and secondary index 0.
+
+Results
+~~~~~~~
+
+The sequencer watches the acquisition records. A record with ``NARROW`` set
+for a channel that waits, with the tag of its request, ends the wait:
+
+* ``ARMED``: ``EV_REACQUIRED`` and the failure count returns to 0.
+* ``STALE``: nothing more.
+* ``TIME_LOST``: the requeue is raised again with the same count.
+* otherwise (not detected): the failure count increments and the requeue is
+  raised again.
+
+Partner starts
+~~~~~~~~~~~~~~
+
+With p the partner, its last report (epoch ``e_p``, dump sample index
+``n_p``), its carrier rate ``rate(p)`` and R the channel's epoch ratio, the
+arm of channel c is:
+
+::
+
+   f1     = rate(p) - ACQ_IF                                   (signed 32)
+   f5     = (f1 * L5_SCALE) >>> 32,  L5_SCALE = round(2^32 * 115 / 154)
+   carr   = f5 + REC_L5_IF
+   code   = REC_L5_CODE_RATE0 + ((f5 * TLP_AID_L5) >>> 32)
+   period = REC_L5_PERIOD0 - ((f5 * REC_L5_PER_AID) >>> 32)   (mod 2^40)
+   target = (n_p << 16) - 2^15                                  (48.16)
+   epoch  = (e_p + 1) * R                                       (mod 2^16)
+   sec    = ((e_p + 1 - edge_p) * R) mod S    if p has an edge, else 0
+   ofs    = code_ofs of channel c
+
+S is the secondary length of channel c and ``edge_p`` the last edge sent for
+p under its current tag. The target is the start of p's epoch ``e_p + 1``
+within half a sample, and both codes start together at the satellite. The
+start raises ``EV_PARTNER_START`` (partner channel) once the ``ARM`` is
+applied. The new channel is held off by its lock monitor as after any start,
+and one without an edge from its partner finds its secondary phase by
+secondary sync.
+
+Events and interrupts
+~~~~~~~~~~~~~~~~~~~~~
+
+Events go to the record writer through a queue of eight entries. An event
+that finds it full is dropped and counted in ``REC_EVENT_DROP``. Detection
+events carry the report's dump sample index, and the others the sample index
+when they are raised. The tag is that of the request. ``EV_LOSS`` and
+``EV_FALSE_LOCK`` set the ``LOSS`` interrupt status, and ``EV_REACQUIRED``,
+``EV_PARTNER_START`` and ``EV_DROP`` set ``RECOVERY``, whether or not the
+event is recorded.
+
 Records
 -------
 
@@ -1144,6 +1533,39 @@ Event record (1 unit):
      - 0x04
      - next expected index
      - 0
+   * - ``EV_LOSS``
+     - 0x05
+     - dump sample
+     - cause (1 outage, 2 stall)
+   * - ``EV_FALSE_LOCK``
+     - 0x06
+     - dump sample
+     - 7:0 kind (1 side peak, 2 cross-correlation), 15:8 direction or
+       strong channel
+   * - ``EV_RECENTER``
+     - 0x07
+     - when raised
+     - direction (1 advance, 2 retard)
+   * - ``EV_REQUEUE``
+     - 0x08
+     - when raised
+     - 7:0 failure count, 8 warm search
+   * - ``EV_REACQUIRED``
+     - 0x09
+     - when raised
+     - 0
+   * - ``EV_DROP``
+     - 0x0A
+     - when raised
+     - cause (1 no recovery path, 2 failures)
+   * - ``EV_PARTNER_START``
+     - 0x0B
+     - when raised
+     - partner channel
+   * - ``EV_SEC_SYNC``
+     - 0x0C
+     - dump sample
+     - secondary index of the corrected epoch
 
 Ring and DMA
 ~~~~~~~~~~~~
@@ -1221,6 +1643,12 @@ clear of the same bit in the same cycle leave the bit set.
    * - 9
      - ``ACQ_FULL``
      - a job push is refused
+   * - 10
+     - ``LOSS``
+     - a loss or false lock is declared
+   * - 11
+     - ``RECOVERY``
+     - a channel is reacquired, started from its partner or dropped
 
 Registers
 ---------
@@ -1341,8 +1769,9 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``CMD``
      - C
      - 
-     - 5:0 channel, 10:8 opcode (``cmd_op_e``, 6 is ``LOOP``); an opcode of
-       0 or 7 or a channel above 59 completes OKAY and issues nothing
+     - 5:0 channel, 10:8 opcode (``cmd_op_e``, 6 is ``LOOP``, 7 is
+       ``LOCK``); an opcode of 0 or a channel above 59 completes OKAY and
+       issues nothing
    * - 0x0404
      - ``CMD_STATUS``
      - RO
@@ -1750,6 +2179,208 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - 0
      - word i/2 of the last acquisition record, bits 31:0 for even i and
        63:32 for odd i
+   * - 0x0E00
+     - ``REC_CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE`` (autonomous recovery), 7:4 ``max_narrow``, 11:8
+       ``max_warm``
+   * - 0x0E04
+     - ``LOCK_STALL``
+     - RW
+     - 0
+     - cycles of stall before every lock flag clears (0 never)
+   * - 0x0E08
+     - ``LOCK_DROP``
+     - RO
+     - 0
+     - reports and actions dropped by the lock monitor (saturating)
+   * - 0x0E0C
+     - ``REC_EVENT_DROP``
+     - RO
+     - 0
+     - sequencer events dropped (saturating)
+   * - 0x0E10
+     - ``LOCK_CFG``
+     - RW
+     - 0
+     - staging of ``LOCK``: 0 ``rec_en``, 1 ``boc``, 2 ``xc_weak``, 3
+       ``pilot``, 5:4 profile, 6 template, 7 ``start`` (partner start), 12:8
+       ``bit_len``, 21:16 partner, 22 partner valid, 26:24 epoch ratio R
+   * - 0x0E14
+     - ``LOCK_CODE_OFS``
+     - RW
+     - 0
+     - staging of ``LOCK``: signed code-rate offset of partner arms
+   * - 0x0E20
+     - ``LPROF_CN0``
+     - RW
+     - 0
+     - 4:0 ``nw_m``, 15:8 ``nw_k``, 23:16 ``cn0_bias``, 31:24 ``pli_th``
+   * - 0x0E24
+     - ``LPROF_OUT``
+     - RW
+     - 0
+     - 5:0 ``out_w``, 11:8 ``out_n``, 15:12 ``nf_k``, 31:16 ``out_th``
+   * - 0x0E28
+     - ``LPROF_HOLD``
+     - RW
+     - 0
+     - 7:0 ``hold_max``, 13:8 ``bs_min``, 21:16 ``bs_gap``
+   * - 0x0E2C
+     - ``LPROF_SLIP``
+     - RW
+     - 0
+     - 15:0 ``slip_th`` (2^-16 cycle)
+   * - 0x0E30
+     - ``LPROF_SP``
+     - RW
+     - 0
+     - 5:0 ``sp_w``, 13:8 ``sp_n``
+   * - 0x0E34
+     - ``LPROF_SLEW``
+     - RW
+     - 0
+     - re-center code-rate offset ``slew``, 2^-32 chip per sample
+   * - 0x0E38
+     - ``LPROF_CMD``
+     - C
+     -
+     - 1:0 profile; copies the six profile staging registers into it
+   * - 0x0E40
+     - ``XC_CTRL``
+     - RW
+     - 0x1804_1C20
+     - 5:0 ``XC_LEN`` (0 or above 32 taken as 32), 13:8 ``XC_HI``, 21:16
+       ``XC_LO``, 31:24 ``XC_WINDOWS`` (0 taken as 1)
+   * - 0x0E44
+     - ``XC_GAP``
+     - RW
+     - 0
+     - 7:0 C/N0 gap in 0.25 dB-Hz
+   * - 0x0E48
+     - ``XC_TOL``
+     - RW
+     - 0
+     - Doppler tolerance, 2^-32 cycle per sample
+   * - 0x0E4C
+     - ``XC_MOD``
+     - RW
+     - 0
+     - Doppler modulus (0 for none)
+   * - 0x0E50
+     - ``XC_INV``
+     - RW
+     - 0
+     - ``2^32 / XC_MOD``, rounded down
+   * - 0x0E54
+     - ``XC_BIT``
+     - RW
+     - 1227600
+     - sample periods per data bit
+   * - 0x0E58, 0x0E5C
+     - ``XC_TABLE_L1_A``, ``XC_TABLE_L1_B``
+     - RW
+     - 0
+     - L1/E1 strong entries 0 to 3 and 4 to 7, one per byte: 5:0 channel,
+       7 valid; a write clears the histories of the entries it writes
+   * - 0x0E60, 0x0E64
+     - ``XC_TABLE_L5_A``, ``XC_TABLE_L5_B``
+     - RW
+     - 0
+     - the same for L5/E5a
+   * - 0x0E80
+     - ``REC_L5_IF``
+     - RW
+     - 0
+     - L5/E5a IF, signed carrier rate
+   * - 0x0E84
+     - ``REC_L5_CODE_RATE0``
+     - RW
+     - 0x2AAA_AAAB
+     - L5/E5a code rate at zero Doppler
+   * - 0x0E88
+     - ``REC_L5_PERIOD0_LO``
+     - RW
+     - 0xEFC4_0000
+     - bits 31:0 of the L5/E5a code period at zero Doppler (24.16)
+   * - 0x0E8C
+     - ``REC_L5_PERIOD0_HI``
+     - RW
+     - 0
+     - 7:0 bits 39:32 of that period
+   * - 0x0E90
+     - ``REC_L5_PER_AID``
+     - RW
+     - 0
+     - period change per unit of L5/E5a Doppler, as ``per_aid``
+   * - 0x0EA0
+     - ``TMPL_SHAPE``
+     - RW
+     - 0
+     - 7:0 job identifier, 9 N is 16,384, 14:10 K, 22:16 bin count, 28:24
+       ``excl``
+   * - 0x0EA4
+     - ``TMPL_WARM``
+     - RW
+     - 0
+     - 6:0 bin count of warm searches
+   * - 0x0EA8
+     - ``TMPL_SCALE``
+     - RW
+     - 0
+     - 3:0 ``prod_shift``, 12:8 ``pwr_shift``
+   * - 0x0EAC
+     - ``TMPL_STEP``
+     - RW
+     - 0
+     - bin step, signed
+   * - 0x0EB0
+     - ``TMPL_THRESH``
+     - RW
+     - 0
+     - 15:0 ``th_noise``, 31:16 ``th_second``
+   * - 0x0EB4
+     - ``TMPL_CODE_RATE``
+     - RW
+     - 0
+     - replica rate
+   * - 0x0EB8
+     - ``TMPL_CODE_RATE0``
+     - RW
+     - 0
+     - arm code rate at zero Doppler
+   * - 0x0EBC, 0x0EC0
+     - ``TMPL_PERIOD0_LO``, ``TMPL_PERIOD0_HI``
+     - RW
+     - 0
+     - ``period0`` bits 31:0 and 39:32
+   * - 0x0EC4
+     - ``TMPL_PER_AID``
+     - RW
+     - 0
+     - ``per_aid``
+   * - 0x0EC8
+     - ``TMPL_CMD``
+     - C
+     -
+     - 0 template; copies the nine template staging registers into it
+   * - 0x0ED0, 0x0ED4
+     - ``REC_REQ_LO``, ``REC_REQ_HI``
+     - RO
+     - 0
+     - waiting requeue requests, channels 31:0 and 59:32
+   * - 0x0ED8, 0x0EDC
+     - ``REC_WAIT_LO``, ``REC_WAIT_HI``
+     - RO
+     - 0
+     - channels waiting for a narrow result, 31:0 and 59:32
+   * - 0x0F00 + 4ch
+     - ``LOCK_STATE``
+     - RO
+     - 0
+     - register-array entry of channel ch: 7:0 tag, 8 C/N0 valid, 23:16
+       C/N0, 31:24 flags
 
 
 Where requests meet
@@ -1839,3 +2470,30 @@ Where requests meet
      - The registers change together when the record is presented, so a
        sequence of reads may mix two results. ``ACQ_JOBS_DONE`` read before
        and after shows it.
+   * - action for a channel whose request of the same kind still waits
+     - The new request replaces the old one, with the new tag.
+   * - host ``ASSIGN``, ``ARM`` or ``STOP`` and a lock action for one channel
+       in the same cycle
+     - The command clears the channel's requests first, and the action's
+       request is raised after it with the old tag, so it is dropped as stale
+       when taken.
+   * - sequencer command and host command to one channel in one cycle
+     - The host command goes first. The sequencer command is discarded if the
+       tag changed, and its request is dropped with no event.
+   * - acquisition arm and sequencer command in the same cycle
+     - The acquisition arm goes to the arbiter first.
+   * - host reassign while a narrow job of the channel runs
+     - The job's record carries ``STALE``, no arm is sent, and the sequencer
+       no longer waits for it.
+   * - ``LOCK`` command while a report of the channel is processed
+     - The report in progress uses the old settings.
+   * - ``LPROF_CMD`` or ``TMPL_CMD`` to a profile or template in use
+     - A report or request being processed may use the old or the new
+       values (the order is free); every later one uses the new values.
+   * - ``LOOP`` command and a held edge of one channel
+     - The ``LOOP`` command discards the edge.
+   * - ``XC_TABLE_*`` write while a bit event is processed
+     - The event in progress uses the old entries; the written entries'
+       histories restart.
+   * - stall clear and the end of a report's processing in the same cycle
+     - The report's entry is written first and the stall clear applies to it.

@@ -570,6 +570,121 @@ holds ``i_upd_ready`` low. Forwarded dumps wait in a two-entry FIFO, and a dump
 of a channel enabled in ``i_corr_en`` is taken only while that FIFO has room.
 Neither stall changes the schedule of a dump already taken.
 
+Lock monitor and recovery
+-------------------------
+
+The lock monitor and the recovery sequencer sit after the loop processor.
+Their types are in ``rtl/lock/sgn_lock_pkg.sv``.
+
+::
+
+   sgn_tlp --reports--> sgn_lock_mon --actions--> sgn_recovery_seq --commands--> sgn_cmd_arbiter
+      ^  mode array ------^   |   |  \--edges------------^      |  ^        \--narrow requests--> sgn_acq
+      +------------ edges ----+   |                             |  +-- arms ------------------------/
+                                  +-- register array --> sgn_meas_latch, sgn_regs, sgn_recovery_seq
+                                                                +-- events --> sgn_rec_writer
+
+``sgn_lock_mon`` ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - description
+   * - ``i_rep_valid``, ``i_rep``
+     - loop reports (``loop_rep_t``), one-cycle pulses at least 80 cycles
+       apart
+   * - ``i_cfg_we``, ``i_cfg_ch``, ``i_cfg``
+     - ``LOCK`` command (``lock_cfg_t``)
+   * - ``i_prof_we``, ``i_prof_idx``, ``i_prof``
+     - ``LPROF_CMD`` (``lock_prof_t``)
+   * - ``i_xc_cfg``, ``i_xc_clear``
+     - cross-correlation settings (``xc_cfg_t``) and a one-cycle pulse per
+       table entry whose history a register write restarts
+   * - ``i_stall``, ``i_stall_limit``
+     - ``STATUS.STALLED`` and ``LOCK_STALL``
+   * - ``i_snoop_cfg``, ``i_snoop_arm``, ``i_snoop_upd``, ``i_snoop_ch``,
+       ``i_snoop_band``, ``i_snoop_sec_len_m1``, ``i_snoop_sec_code``,
+       ``i_snoop_carr_rate``, ``i_snoop_arm_epoch``, ``i_snoop_arm_sec``
+     - one-cycle pulses when the arbiter writes a configuration, arm or
+       update group, with the fields kept (the carrier rate of an arm or an
+       update)
+   * - ``i_mode``
+     - the loop processor's mode array
+   * - ``o_lock``
+     - the register array, ``lock_entry_t`` per channel
+   * - ``o_edge_valid``, ``o_edge``
+     - edges (``lock_edge_t``) to the loop processor and the sequencer
+   * - ``o_act_valid``, ``o_act``, ``i_act_ready``
+     - head of the action queue (``lock_act_t``)
+   * - ``o_stall_loss``
+     - one-cycle pulse of the 60 channels lost by a stall
+   * - ``i_peek_valid``, ``i_peek_ch``, ``o_peek_ready``, ``o_peek_valid``,
+       ``o_peek``
+     - last report and carrier rate of one channel (``lock_peek_t``), the
+       data a fixed number of cycles after the request is taken
+   * - ``o_drop_count``
+     - ``LOCK_DROP``
+
+Inside it, ``sgn_lock_xcorr`` runs the cross-correlation test of one bit
+event (``i_start``, ``i_bit``, then ``o_done`` with ``o_hit`` and
+``o_strong``), with the settings, the register array and the carrier rates
+as inputs, and keeps the strong histories and the pair counts.
+``sgn_lock_secsync`` runs the secondary sync of one pilot report
+(``i_start``, ``i_in`` of type ``sec_in_t``, then ``o_done`` with ``o_res``
+of type ``sec_res_t``), records the secondary codes and arm indices from the
+snoop ports, and keeps the replica index and sign history of every channel.
+The lock monitor waits for ``o_done`` before it ends a report, so actions
+leave in the order of the specification.
+
+``sgn_recovery_seq`` ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - description
+   * - ``i_cfg``, ``i_tmpl_we``, ``i_tmpl_idx``, ``i_tmpl``
+     - ``rec_cfg_t`` and ``TMPL_CMD`` (``rec_tmpl_t``)
+   * - ``i_lock_we``, ``i_lock_ch``, ``i_lock_cfg``, ``i_lock_start``
+     - ``LOCK`` command and its ``start`` bit
+   * - ``i_acq_if``, ``i_aid_l5``
+     - ``ACQ_IF`` and ``TLP_AID_L5``
+   * - ``i_host_clear``, ``i_host_clear_ch``
+     - a host ``ASSIGN``, ``ARM`` or ``STOP`` taken by the arbiter
+   * - ``i_ch_state``, ``i_lock``
+     - channel tags and the register array
+   * - ``i_act_valid``, ``i_act``, ``o_act_ready``, ``i_stall_loss``
+     - actions of the lock monitor
+   * - ``i_edge_valid``, ``i_edge``
+     - edges of the lock monitor
+   * - ``o_peek_valid``, ``o_peek_ch``, ``i_peek_ready``, ``i_peek_valid``,
+       ``i_peek``
+     - reads of a channel's last report
+   * - ``i_snoop_cfg``, ``i_snoop_ch``, ``i_snoop_chan_cfg``
+     - configuration group writes of the arbiter (``chan_cfg_t``), for the
+       codes of narrow jobs and the secondary length
+   * - ``i_acq_rec_valid``, ``i_acq_rec``, ``i_acq_rec_pop``
+     - acquisition records as the record writer takes them
+   * - ``i_sample_idx``
+     - the sample index, for event records
+   * - ``o_req_valid``, ``o_req``
+     - narrow requests (``acq_req_t``) to the acquisition engine
+   * - ``i_arm_valid``, ``i_arm``, ``o_arm_ready``
+     - arms of the acquisition engine
+   * - ``o_seq_valid``, ``o_seq_cmd``, ``i_seq_ready``
+     - the sequencer port of the arbiter
+   * - ``o_ev_valid``, ``o_ev``, ``i_ev_ready``
+     - events (``event_t``) to the record writer
+   * - ``o_loss_pulse``, ``o_recovery_pulse``
+     - interrupt sources
+   * - ``o_req_map``, ``o_wait_map``, ``o_ev_drop``
+     - status registers
+
+The loop processor gains ``i_edge_valid`` and ``i_edge``, and the record
+writer a third event source ``i_rs_ev_valid``, ``i_rs_ev``,
+``o_rs_ev_ready``, taken like the collector's events.
+
 Measurement latch
 -----------------
 

@@ -1,6 +1,7 @@
 // PACKAGES
 rtl/pkg/sgn_pkg.sv
 rtl/acq/sgn_acq_pkg.sv
+rtl/lock/sgn_lock_pkg.sv
 // COMMON WRAPPERS
 rtl/common/sgn_sync.sv
 rtl/common/sgn_sync_bus.sv

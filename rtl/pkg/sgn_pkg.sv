@@ -142,7 +142,8 @@ package sgn_pkg;
     CMD_RATE = 3'd3,
     CMD_OFFSET = 3'd4,
     CMD_STOP = 3'd5,
-    CMD_LOOP = 3'd6
+    CMD_LOOP = 3'd6,
+    CMD_LOCK = 3'd7
   } cmd_op_e;
 
   typedef struct packed {
@@ -202,6 +203,8 @@ package sgn_pkg;
     logic seq;  // toggles on every write
     logic [EPOCH_W-1:0] epoch;
     logic signed [RATE_W-1:0] ofs_rate;
+    logic sec_set;  // the epoch takes sec_idx as its secondary index
+    logic [SEC_W-1:0] sec_idx;
   } code_ofs_t;
 
   // Written by ASSIGN, ARM and STOP.
@@ -374,8 +377,15 @@ package sgn_pkg;
     logic [TAG_W-1:0] tag;
     logic cn0_valid;
     logic [7:0] cn0;  // 0.25 dB-Hz
-    logic [7:0] flags;  // 0 loop enabled, 2:1 mode
+    logic [7:0] flags;  // indexed by the LF_ positions
   } lock_entry_t;
+
+  localparam int LF_LOOP = 0;  // loop enabled
+  localparam int LF_MODE = 1;  // two bits, loop_mode_e
+  localparam int LF_CODE = 3;  // code lock, no outage since the hold-off ended
+  localparam int LF_PHASE = 4;  // phase lock indicator above threshold
+  localparam int LF_SYNC = 5;  // bit or secondary sync
+  localparam int LF_SLIP = 6;  // two bits, suspected half-cycle slips, wrapping
 
   // MEASUREMENTS
   localparam int MEAS_PERIOD_MIN = 384;
@@ -398,7 +408,15 @@ package sgn_pkg;
     EV_GAP = 8'h01,
     EV_TIME_LOST = 8'h02,
     EV_DUMP_LOST = 8'h03,
-    EV_STALL = 8'h04
+    EV_STALL = 8'h04,
+    EV_LOSS = 8'h05,
+    EV_FALSE_LOCK = 8'h06,
+    EV_RECENTER = 8'h07,
+    EV_REQUEUE = 8'h08,
+    EV_REACQUIRED = 8'h09,
+    EV_DROP = 8'h0A,
+    EV_PARTNER_START = 8'h0B,
+    EV_SEC_SYNC = 8'h0C
   } event_code_e;
 
   typedef struct packed {
@@ -464,7 +482,9 @@ package sgn_pkg;
   localparam int IRQ_AGC = 7;
   localparam int IRQ_ACQ_DONE = 8;
   localparam int IRQ_ACQ_FULL = 9;
-  localparam int IRQ_W = 10;
+  localparam int IRQ_LOSS = 10;
+  localparam int IRQ_RECOVERY = 11;
+  localparam int IRQ_W = 12;
 
   // RECORDS
   typedef enum logic [7:0] {
