@@ -7,8 +7,7 @@ channels and one FFT acquisition engine on a 368.28 MHz processing clock, six
 cycles per sample. Everything after the write side of the sample FIFO runs in
 the processing clock domain, both AXI ports included. The port-level behaviour
 is specified in the interface specification and the unit boundaries in the
-microarchitecture note. This note records the design decisions behind them and
-the rules for the units that are not built yet.
+microarchitecture note. This note records the design decisions behind them.
 
 Clock domains and reset
 -----------------------
@@ -134,33 +133,53 @@ the first snapshot of the set. Records wait in the latch until the writer takes
 them, so a slow ring shows as an overrun of a later epoch and never as a set
 with missing channels.
 
-Lock monitoring (planned)
--------------------------
+Lock monitoring and recovery
+----------------------------
 
-The lock monitor is not built yet. Its rules are fixed here because other units
-and the records depend on them.
+The lock monitor takes the loop reports in order and processes each one
+completely through a fixed schedule, with its per-channel state in a RAM. It
+decides from power alone whether a channel has lost its signal, because that
+works before bit sync and in any loop mode. The prompt power of a window of
+reports is compared with a smoothed noise-correlator floor, and a loss needs
+several low windows in a row, so the latency is bounded by the window length
+and does not grow with the C/N0 the channel had before the outage. After any
+start the test is held off until prompt power exceeds both wide taps or a
+programmable number of windows has passed, which keeps a partner handoff that
+starts most of a chip late alive while its code loop pulls in.
 
-* The lock monitor keeps each channel's current C/N0 and lock flags in a
-  60-entry register array together with the generation tag they were computed
-  under. Wherever the tag of an entry differs from the channel's current tag,
-  the measurement latch and the recovery sequencer read zero C/N0 and no lock.
-  A reassigned or stopped channel is therefore never reported with the previous
-  satellite's lock state, and an L5/E5a channel is never restarted from a
-  stopped partner.
-* When the input has stalled for longer than a programmable time (the stall
-  watchdog above), the lock monitor clears every lock flag and raises a loss
-  event for every running channel without waiting for dumps.
-* Cross-correlation false lock is tested against a table of up to eight strong
-  channels per band. Almanac pages are common to all GPS satellites for up to
-  about 600 consecutive bits, so a data channel is declared false only after
-  its bit signs agree (at least 28 or at most 4 of 32) with the strong
-  channel's in a programmable number of consecutive 32-bit windows, 24 by
-  default (768 bits). Bits are compared only when their ends lie within half a
-  bit of each other. A pilot channel has constant signs after secondary-code
-  removal, so for pilots the test is that the carrier phase relative to the
-  strong channel stays constant over the same span instead.
-* BOC side-peak lock is caught by counting dumps where very-early or very-late
-  power exceeds the prompt, and corrected through the one-epoch code offset.
+* C/N0 is the narrowband-wideband power ratio over bit-aligned intervals,
+  taken once bit or secondary sync is known. The ratio comes from the linear
+  CORDIC after both terms are brought to one bit length, and the logarithm
+  from the bit length and a 64-entry table, so no divider is needed.
+* Bit sync uses a transition histogram whose maximum and runner-up are kept
+  as bins increment. Secondary sync tries one code rotation per cycle and
+  corrects the engine's index through the one-epoch offset command, which
+  carries an index for the epoch it is active in.
+* Each entry of the register array keeps the generation tag it was computed
+  under, and the measurement latch writes an entry with a stale tag as no
+  lock. After a long input stall every lock flag is cleared and the
+  sequencer gets a loss for every channel that had code lock.
+* Cross-correlation false lock is tested against a table of up to eight
+  strong channels per band. Almanac pages are common to all GPS satellites
+  for up to about 600 bits, so a data channel is declared false only after
+  its bit signs agree with a strong channel's in 24 consecutive 32-bit
+  windows by default, with bits compared only when their ends lie within half
+  a bit. Pilot channels are not tested, because after secondary removal their
+  signs carry no information about the source.
+* BOC side-peak lock is caught by counting reports where a wide tap has more
+  power than the prompt, and corrected by a half-chip slew through the
+  one-epoch code offset, which loop updates never touch.
+
+The recovery sequencer keeps one 60-bit request map per kind of action, each
+bit with the tag of the report that raised it, so no request is lost and a
+stale one is dropped when taken. Its own stops and arms change the tag like
+the host's, and it knows whether a command was applied because it sees the
+channel's tag in the cycle the arbiter takes the command. Requeues stop the
+channel and ask the acquisition engine for a narrow search around the last
+Doppler, widen to a warm search after a number of failures and finally drop
+the channel. L5/E5a channels restart from their L1/E1 partner instead, from
+the partner's last dump index, its Doppler scaled by 115/154 and a
+host-written code offset.
 
 Acquisition
 -----------

@@ -1025,9 +1025,12 @@ state for each channel, and decides whether the channel still tracks the
 signal it was started on. It raises actions for the recovery sequencer, gives
 bit and secondary edges to the loop processor, and keeps the register array
 of C/N0 and lock flags that the measurement latch copies. The arithmetic below
-is exact. ``>>>`` rounds toward minus infinity, products are exact, sums
-saturate at the width given, and ``bitlen(m)`` is the number of bits of the
-unsigned value m (0 for 0).
+is exact. ``>>>`` rounds toward minus infinity, products are exact, and
+``bitlen(m)`` is the number of bits of the unsigned value m (0 for 0). Sums
+saturate at these widths: ``nf`` 42 bits, the window sums ``wp``, ``wve``,
+``wvl`` and the side-peak sums 38 bits, ``sW`` 37 bits, ``ANB``, ``AND`` and
+``AWB`` 52 bits signed. ``sI`` and ``sQ`` (25 bits) cannot overflow, and C/N0
+plus ``XC_GAP`` is compared at 9 bits.
 
 Settings
 ~~~~~~~~
@@ -1059,12 +1062,16 @@ order, each completely before the next. A report that finds the queue full is
 dropped and counted in ``LOCK_DROP``. A channel is reinitialized by its first
 report after reset and by a report whose tag differs from the stored tag: its
 whole state is cleared, the tag is stored, ``e0 = r.epoch``, the previous
-epoch is taken as ``r.epoch - 1``, the hold-off starts and its register-array
-entry becomes the tag with zero C/N0, C/N0 not valid and zero flags. A report
+epoch is taken as ``r.epoch - 1``, the bit position ``pos`` is 0, the
+hold-off starts and its register-array entry becomes the tag with zero C/N0,
+C/N0 not valid and zero flags. A report
 with the ``first`` flag also restarts the hold-off, with the window sums,
 the low-window count and the loss state cleared. Let ``cont`` be set when
-``r.epoch`` is the previous epoch plus one (mod 2^16). The previous epoch is
-then set to ``r.epoch``.
+``r.epoch`` is the previous epoch plus one (mod 2^16). At every report after
+the reinitialization ``pos`` advances by ``(r.epoch - previous epoch) mod
+2^16``, modulo the bit length B, and the previous epoch is then set to
+``r.epoch``. Positions are therefore exact across the wrap of the 16-bit
+epoch count.
 
 Noise floor
 ~~~~~~~~~~~
@@ -1079,7 +1086,7 @@ noise tap on every report:
    nc = min(nc + 1, 255)
 
 so the first report sets ``nf`` and the next ones average with a growing
-time constant up to ``2^nf_k`` reports.
+time constant up to ``2^nf_k`` reports (an ``nf_k`` above 8 acts as 8).
 
 Outage and hold-off
 ~~~~~~~~~~~~~~~~~~~
@@ -1105,8 +1112,8 @@ per-report noise floor. The sums then restart.
 Bit sync
 ~~~~~~~~
 
-With B the channel's bit length, every report has the bit position ``pos =
-(r.epoch - e0) mod B``. For a data channel (pilot clear) with B of 2 or more
+With B the channel's bit length and ``pos`` the report's bit position. For a
+data channel (pilot clear) with B of 2 or more
 and no bit sync yet, a report is a transition candidate when the loop mode of
 the report is PLL, ``cont`` holds, ``skip`` is clear and the previous
 report's sign is valid. A candidate whose sign of I (set for I < 0) differs
@@ -1138,8 +1145,8 @@ sign ``y = (I < 0) xor c[u]``, where c is the channel's secondary code. The
 last S values of y are kept, with y0 the newest, and their count restarts at
 1 whenever the report is not in PLL mode, ``cont`` fails or ``skip`` is set.
 
-When S values are held and the channel has no secondary sync, the offsets d =
-0 to S-1 are tried, one per cycle:
+When S values are held, the channel has no secondary sync and no offset is
+held off (below), the offsets d = 0 to S-1 are tried, one per cycle:
 
 ::
 
@@ -1150,8 +1157,12 @@ flag is set. If d is not 0 the action ``SEC_SET`` is raised with the index
 ``(u + 2 + d) mod S`` of epoch ``r.epoch + 2``. The edge sent to the loop
 processor and the sequencer is the epoch at or after ``r.epoch + 2`` whose
 corrected index is 0, that is ``r.epoch + 2 + ((S - x) mod S)`` with x the
-index of epoch ``r.epoch + 2``. No search runs again until the next
-reinitialization.
+index of epoch ``r.epoch + 2``. With d = 0 the edge is sent at once,
+otherwise at the first report whose epoch is ``r.epoch + 2`` or later, so the
+loop processor never uses it on a dump wiped with the old index. From the
+report that finds sync on, the lock monitor keeps the true index ``t = (u +
+d) mod S`` of each report's epoch, advanced like u, and no search runs again
+until the next reinitialization.
 
 C/N0 and phase lock
 ~~~~~~~~~~~~~~~~~~~
@@ -1206,6 +1217,12 @@ as 1) the action ``SIDE_PEAK`` is raised with direction 1 (advance) when the
 very-early sum is the larger and 2 (retard) otherwise. The window then
 restarts.
 
+The engine holds one pending code offset per channel, so the lock monitor
+spaces the actions that use it. After a ``SIDE_PEAK`` or ``SEC_SET`` raised at
+epoch e, reports of epochs up to ``e + 2`` (a signed 16-bit difference) count
+into no side-peak window and run no secondary search, and the side-peak window
+restarts at the first report after them.
+
 Cross-correlation
 ~~~~~~~~~~~~~~~~~
 
@@ -1215,8 +1232,11 @@ sign and valid bit into that entry's 32-bit history and records its bit end.
 A bit event whose tag differs from the tag stored with the entry clears the
 history first.
 
-A valid bit event of a channel with ``xc_weak`` set is then compared with
-every entry j of its band in order. Entry j is eligible when it is valid,
+A channel with ``xc_weak`` set keeps its previous bit event (sign, valid bit
+and bit end). At each of its bit events, that previous bit, when it is valid,
+is compared with every entry j of its band in order, and the new bit then
+becomes the previous one. Comparing one bit late makes sure the strong bit
+that ends up to half a bit after the weak one has already been recorded. Entry j is eligible when it is valid,
 names another channel s, holds at least one bit, the Doppler test passes and
 the C/N0 of s in the register array is at least the weak channel's plus
 ``XC_GAP`` (values of entries whose C/N0 is not valid are taken as 0). The
@@ -1225,7 +1245,7 @@ Doppler test takes ``D = rate(w) - rate(s)`` as a signed 32-bit value. With
 unsigned), ``r = D - q * XC_MOD`` brought into 0 to ``XC_MOD - 1`` by adding or
 subtracting ``XC_MOD`` once, and ``m = min(r, XC_MOD - r)``. It passes when
 ``m <= XC_TOL``. With ``h = XC_BIT`` and ``d`` the strong bit end minus the
-weak bit end, the weak bit meets the strong bit k (0 the newest, k = 0, 1 or
+end of the weak bit being compared, that bit meets the strong bit k (0 the newest, k = 0, 1 or
 2) when ``|d - k * h| < h / 2``, taking the lowest such k.
 
 For an eligible entry whose bit k is valid, the pair's counts advance: the
@@ -1251,9 +1271,15 @@ changes when its report's processing ends. ``LOCK_STATE`` reads it.
 
 When the input has been stalled (``STATUS.STALLED``) for ``LOCK_STALL``
 consecutive cycles (0 never), every entry's C/N0 valid, code-lock and
-phase-lock flags are cleared in one cycle, and the sequencer gets ``LOSS``
-(cause 2, stall) for every channel whose code-lock flag was set. Each such
-channel is lost as from its next report.
+phase-lock flags are cleared in one cycle, and the sequencer gets a 60-bit map
+of the channels whose code-lock flag was set, which it takes as ``LOSS``
+(cause 2, stall) for each of them. This map does not pass through the action
+queue, so no loss is dropped. Each such channel is lost as from its next
+report.
+
+A ``LOOP`` command to a channel that has sync makes the lock monitor send its
+edge again at the channel's next report, so the host can change the loop
+settings without knowing the edge.
 
 Actions raised by one report go to the sequencer in the order loss, side
 peak, cross-correlation, secondary index, through a queue of eight entries.
@@ -1318,16 +1344,21 @@ Actions
 * Re-center: ``OFFSET`` with epoch ``r.epoch + 2`` and rate ``+slew`` for
   direction 1 or ``-slew`` for direction 2, with ``slew`` from the channel's
   lock profile. ``EV_RECENTER`` (direction) follows once it is applied.
-* Requeue: a ``STOP`` if the channel is running, then a narrow request to the
+* Requeue: a ``STOP`` if the channel's ``CH_STATE.run`` is set, then a narrow
+  request to the
   acquisition engine with the channel and its tag after the stop, and
   ``EV_REQUEUE`` (failure count, bit 8 set for a warm search). The channel
   then waits for its result. With F the failure count, the template is the
   channel's and the search uses ``nbins`` while ``F < max_narrow``,
   ``nbins_warm`` while ``F < max_narrow + max_warm``, and otherwise the
   channel is dropped instead (``EV_DROP``, cause 2).
-* Drop: a ``STOP`` if the channel is running and ``EV_DROP`` (cause 1).
-* Partner start: waits while the partner p's register-array entry has a tag
-  other than p's current tag or no code lock, and is then taken as below.
+* Drop: a ``STOP`` if ``CH_STATE.run`` is set and ``EV_DROP`` (cause 1).
+* Partner start: when the partner p's register-array entry has a tag other
+  than p's current tag, no code lock, or p has no clean report under that tag,
+  the request is dropped with a ``STOP`` if the channel is running and
+  ``EV_DROP`` (cause 3, partner not locked). Otherwise the arm below is sent.
+  The host must rewrite a channel's partner setting when it reassigns the
+  partner.
 
 The narrow job is built from the template and the channel. It has the
 template's identifier, N, K, bin count, step, exclusion, scales, thresholds,
@@ -1339,8 +1370,12 @@ with epoch 0 and secondary index 0.
 Results
 ~~~~~~~
 
-The sequencer watches the acquisition records. A record with ``NARROW`` set
-for a channel that waits, with the tag of its request, ends the wait:
+The sequencer watches the acquisition records. A wait also ends, with no
+event, as soon as the channel's tag in ``CH_STATE`` differs from the tag of its
+request, for example after a host job armed the channel and the narrow request
+was dropped as stale. Taking a requeue ends any earlier wait of the channel. A
+record with ``NARROW`` set for a channel that waits, with the tag of its
+request, ends the wait:
 
 * ``ARMED``: ``EV_REACQUIRED`` and the failure count returns to 0.
 * ``STALE``: nothing more.
@@ -1364,12 +1399,16 @@ arm of channel c is:
    period = REC_L5_PERIOD0 - ((f5 * REC_L5_PER_AID) >>> 32)   (mod 2^40)
    target = (n_p << 16) - 2^15                                  (48.16)
    epoch  = (e_p + 1) * R                                       (mod 2^16)
-   sec    = ((e_p + 1 - edge_p) * R) mod S    if p has an edge, else 0
+   k      = (phase_p + 1) mod L_p
+   sec    = (k * R) mod S                      if p has sync, else 0
    ofs    = code_ofs of channel c
 
-S is the secondary length of channel c and ``edge_p`` the last edge sent for
-p under its current tag. The target is the start of p's epoch ``e_p + 1``
-within half a sample, and both codes start together at the satellite. The
+The last report of p is its last report with ``skip`` clear. ``phase_p`` is
+the position of that report's epoch in p's bit (``q`` for a data channel) or
+its true secondary index (t for a pilot), and ``L_p`` is p's bit length or
+secondary length. S is the secondary length of channel c. The target is the
+start of p's epoch ``e_p + 1`` within half a sample, and both codes start
+together at the satellite. The
 start raises ``EV_PARTNER_START`` (partner channel) once the ``ARM`` is
 applied. The new channel is held off by its lock monitor as after any start,
 and one without an edge from its partner finds its secondary phase by
@@ -1381,7 +1420,8 @@ Events and interrupts
 Events go to the record writer through a queue of eight entries. An event
 that finds it full is dropped and counted in ``REC_EVENT_DROP``. Detection
 events carry the report's dump sample index, and the others the sample index
-when they are raised. The tag is that of the request. ``EV_LOSS`` and
+when they are raised (so does ``EV_LOSS`` of a stall). The tag is that of the
+request. ``EV_LOSS`` and
 ``EV_FALSE_LOCK`` set the ``LOSS`` interrupt status, and ``EV_REACQUIRED``,
 ``EV_PARTNER_START`` and ``EV_DROP`` set ``RECOVERY``, whether or not the
 event is recorded.
@@ -1557,7 +1597,7 @@ Event record (1 unit):
    * - ``EV_DROP``
      - 0x0A
      - when raised
-     - cause (1 no recovery path, 2 failures)
+     - cause (1 no recovery path, 2 failures, 3 partner not locked)
    * - ``EV_PARTNER_START``
      - 0x0B
      - when raised

@@ -357,6 +357,15 @@ zeros. Both replacements are made once, on the RAM output, for every
 consumer. The head and generator words pass as they are read, so a new tag
 keeps the generator.
 
+The code generator takes each tap's secondary chip from four bits fixed at
+``PLACE_CYCLE``: the chips on either side of the window's epoch boundary,
+once for a prompt still before the boundary and once for a prompt past it.
+Both pairs come from the head's secondary index unless an offset with
+``sec_set`` is due in this read-ahead. The second pair then holds the set
+index and the one before it, and the NCO loads the set index at the dump
+instead of the increment. A window that starts at chip 0 has its boundary
+behind the prompt, so it never takes the set index.
+
 Write-back
 ~~~~~~~~~~
 
@@ -464,6 +473,9 @@ drives the AXI4 master. It reports ``dma_status_t`` and the ``REC``,
      - sequencer events, never back-pressured
    * - ``i_col_ev_valid``, ``i_col_ev``, ``o_col_ev_ready``
      - collector events
+   * - ``i_rs_ev_valid``, ``i_rs_ev``, ``o_rs_ev_ready``
+     - recovery sequencer events, queued like the collector's and taken
+       after them
    * - ``i_cfg``, ``o_status``
      - ``dma_cfg_t`` and ``dma_status_t``
    * - ``o_rec_pulse``, ``o_err_pulse``, ``o_drop_pulse``
@@ -514,6 +526,9 @@ fixed as follows, so its testbench can be written before its body.
      - ``PROF_CMD`` (``loop_prof_t``)
    * - ``i_aid_l1``, ``i_aid_l5``
      - aiding factors
+   * - ``i_edge_valid``, ``i_edge``
+     - bit and secondary edges of the lock monitor (``lock_edge_t``), a
+       one-cycle pulse each, held per channel until its next dump
    * - ``o_rep_valid``, ``o_rep``
      - one loop report (``loop_rep_t``) per dump, a one-cycle pulse
    * - ``o_lock``
@@ -603,6 +618,8 @@ Their types are in ``rtl/lock/sgn_lock_pkg.sv``.
        table entry whose history a register write restarts
    * - ``i_stall``, ``i_stall_limit``
      - ``STATUS.STALLED`` and ``LOCK_STALL``
+   * - ``i_loop_we``, ``i_loop_ch``
+     - ``LOOP`` command, which makes a synced channel send its edge again
    * - ``i_snoop_cfg``, ``i_snoop_arm``, ``i_snoop_upd``, ``i_snoop_ch``,
        ``i_snoop_band``, ``i_snoop_sec_len_m1``, ``i_snoop_sec_code``,
        ``i_snoop_carr_rate``, ``i_snoop_arm_epoch``, ``i_snoop_arm_sec``
@@ -621,8 +638,9 @@ Their types are in ``rtl/lock/sgn_lock_pkg.sv``.
      - one-cycle pulse of the 60 channels lost by a stall
    * - ``i_peek_valid``, ``i_peek_ch``, ``o_peek_ready``, ``o_peek_valid``,
        ``o_peek``
-     - last report and carrier rate of one channel (``lock_peek_t``), the
-       data a fixed number of cycles after the request is taken
+     - last clean report, sync phase and carrier rate of one channel
+       (``lock_peek_t``), the data a fixed number of cycles after the request
+       is taken
    * - ``o_drop_count``
      - ``LOCK_DROP``
 

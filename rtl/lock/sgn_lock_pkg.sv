@@ -235,12 +235,15 @@ package sgn_lock_pkg;
     logic [EPOCH_W-1:0] epoch;  // an epoch that starts a bit or a secondary period
   } lock_edge_t;
 
-  // Last report of a channel, read by the sequencer.
+  // Last clean report of a channel, read by the sequencer.
   typedef struct packed {
-    logic valid;  // a report arrived since reset
+    logic valid;  // a report with skip clear arrived under the current tag
     logic [TAG_W-1:0] tag;
     logic [EPOCH_W-1:0] epoch;
     logic [IDX_W-1:0] idx;
+    logic sync;  // bit or secondary sync
+    logic [SEC_W-1:0] phase;  // bit position q or true secondary index t of that epoch
+    logic [SEC_W-1:0] period_m1;  // bit length or secondary length, minus one
     logic signed [RATE_W-1:0] carr_rate;  // last commanded carrier rate
   } lock_peek_t;
 
@@ -283,5 +286,6 @@ package sgn_lock_pkg;
   localparam logic [7:0] FALSE_XCORR = 8'd2;
   localparam logic [31:0] DROP_NO_PATH = 32'd1;
   localparam logic [31:0] DROP_FAILURES = 32'd2;
+  localparam logic [31:0] DROP_NO_PARTNER = 32'd3;
 
 endpackage
