@@ -1,4 +1,6 @@
 rtl/pkg/sgn_pkg.sv
+rtl/acq/sgn_acq_pkg.sv
+rtl/lock/sgn_lock_pkg.sv
 rtl/tlp/sgn_tlp_pkg.sv
 dv/tlp/tlp_tb_pkg.sv
 -y rtl/tlp

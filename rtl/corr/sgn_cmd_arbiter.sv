@@ -391,6 +391,11 @@ module sgn_cmd_arbiter
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_seq_valid |-> seq_op_ok && seq_ch_ok)
   else $error("sgn_cmd_arbiter sequencer command with a bad opcode or channel");
 
+  a_host_ofs_no_sec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_host_valid && (i_host_cmd.op == CMD_OFFSET) |-> !i_host_cmd.ofs.sec_set)
+  else $error("sgn_cmd_arbiter host offset sets a secondary index");
+
   a_tlp_ch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tlp_valid |-> tlp_ch_ok)
   else $error("sgn_cmd_arbiter loop processor command with a bad channel");

@@ -17,6 +17,8 @@ module sgn_code_gen
     input  logic      [   REL_W-1:0]              i_lead,
     input  logic      [  CHIP_W-1:0]              i_base_chip,
     input  logic      [   SEC_W-1:0]              i_sec_idx,
+    input  logic                                  i_sec_set,
+    input  logic      [   SEC_W-1:0]              i_sec_set_idx,
     input  logic                                  i_mask_first,
     output logic      [         1:0][CODE_AW-1:0] o_code_addr,
     input  logic      [ CODE_DW-1:0]              i_code_rdata,
@@ -74,12 +76,18 @@ module sgn_code_gen
   logic        [        SEC_W-1:0] sec_next_idx;
   logic        [        SEC_W-1:0] sec_before_idx;
   logic        [        SEC_W-1:0] sec_after_idx;
+  logic                            sec_set_here;
+  logic        [        SEC_W-1:0] sec_set_prev_idx;
+  logic        [        SEC_W-1:0] cross_before_idx;
+  logic        [        SEC_W-1:0] cross_after_idx;
   logic        [              5:0] shift_r;
   logic        [      CODE_DW-1:0] word0_r;
   logic        [     WIN_USED-1:0] mem_win_r;
   logic        [         KB_W-1:0] kb_nxt_r;
   logic                            sec_before_nxt_r;
   logic                            sec_after_nxt_r;
+  logic                            cross_before_nxt_r;
+  logic                            cross_after_nxt_r;
   logic                            mask_nxt_r;
   code_src_e                       src_nxt_r;
   logic                            boc_nxt_r;
@@ -95,21 +103,24 @@ module sgn_code_gen
   logic        [         KB_W-1:0] kb_cur_r;
   logic                            sec_before_cur_r;
   logic                            sec_after_cur_r;
+  logic                            cross_before_cur_r;
+  logic                            cross_after_cur_r;
   logic                            mask_cur_r;
   logic        [     WIN_USED-1:0] mem_win_cur_r;
   logic        [       HIST_W-1:0] slot_code_hist_r;
   logic        [       HIST_W-1:0] slot_noise_hist_r;
 
   // tap pipeline
-  logic signed [    SPC_SUM_W-1:0] tap_ofs           [NUM_CODE_TAPS];
-  logic signed [    SPC_SUM_W-1:0] tap_sum           [NUM_CODE_TAPS];
-  logic        [        REL_W-1:0] tap_pos           [NUM_CODE_TAPS];
-  logic        [        REL_W-1:0] tap_pos_r         [NUM_CODE_TAPS];
+  logic signed [    SPC_SUM_W-1:0] tap_ofs            [NUM_CODE_TAPS];
+  logic signed [    SPC_SUM_W-1:0] tap_sum            [NUM_CODE_TAPS];
+  logic        [        REL_W-1:0] tap_pos            [NUM_CODE_TAPS];
+  logic        [        REL_W-1:0] tap_pos_r          [NUM_CODE_TAPS];
   logic        [NUM_CODE_TAPS-1:0] tap_boc_r;
   logic        [        REL_W-1:0] prompt_pos_r;
   logic                            run_r;
   logic        [NUM_CODE_TAPS-1:0] chip_bit;
   logic        [NUM_CODE_TAPS-1:0] chip_on;
+  logic                            prompt_crossed;
   logic                            noise_bit;
 
   // READ-AHEAD SCHEDULE
@@ -202,19 +213,30 @@ module sgn_code_gen
   assign sec_before_idx = (i_base_chip == '0) ? sec_prev_idx : i_sec_idx;
   assign sec_after_idx = (i_base_chip == '0) ? i_sec_idx : sec_next_idx;
 
+  // Once the prompt has crossed the boundary, a tap on either side takes the
+  // prompt's new index or the one before it. An offset that sets the index
+  // at this boundary changes both. A window starting at chip 0 holds no
+  // boundary ahead of the prompt.
+  assign sec_set_here = i_sec_set && (i_base_chip != '0);
+  assign sec_set_prev_idx = (i_sec_set_idx == '0) ? i_cfg.sec_len_m1 : i_sec_set_idx - 1'b1;
+  assign cross_before_idx = sec_set_here ? sec_set_prev_idx : sec_before_idx;
+  assign cross_after_idx = sec_set_here ? i_sec_set_idx : sec_after_idx;
+
   always_ff @(posedge i_clk) begin
     if (place) begin
-      o_code_addr[0]   <= i_cfg.mem_base + CODE_AW'(first_idx[CHIP_W-1:6]);
-      o_code_addr[1]   <= i_cfg.mem_base + CODE_AW'(first_idx[CHIP_W-1:6]) + 1'b1;
-      shift_r          <= first_idx[5:0];
-      kb_nxt_r         <= (boundary > (CHIP_W + 2)'(WIN_W)) ? KB_W'(WIN_W) : KB_W'(boundary);
-      sec_before_nxt_r <= i_cfg.sec_code[sec_before_idx];
-      sec_after_nxt_r  <= i_cfg.sec_code[sec_after_idx];
-      mask_nxt_r       <= i_mask_first;
-      src_nxt_r        <= i_cfg.src;
-      boc_nxt_r        <= i_cfg.boc;
-      narrow_nxt_r     <= i_cfg.half_narrow;
-      wide_nxt_r       <= i_cfg.half_wide;
+      o_code_addr[0]     <= i_cfg.mem_base + CODE_AW'(first_idx[CHIP_W-1:6]);
+      o_code_addr[1]     <= i_cfg.mem_base + CODE_AW'(first_idx[CHIP_W-1:6]) + 1'b1;
+      shift_r            <= first_idx[5:0];
+      kb_nxt_r           <= (boundary > (CHIP_W + 2)'(WIN_W)) ? KB_W'(WIN_W) : KB_W'(boundary);
+      sec_before_nxt_r   <= i_cfg.sec_code[sec_before_idx];
+      sec_after_nxt_r    <= i_cfg.sec_code[sec_after_idx];
+      cross_before_nxt_r <= i_cfg.sec_code[cross_before_idx];
+      cross_after_nxt_r  <= i_cfg.sec_code[cross_after_idx];
+      mask_nxt_r         <= i_mask_first;
+      src_nxt_r          <= i_cfg.src;
+      boc_nxt_r          <= i_cfg.boc;
+      narrow_nxt_r       <= i_cfg.half_narrow;
+      wide_nxt_r         <= i_cfg.half_wide;
     end
   end
 
@@ -248,14 +270,16 @@ module sgn_code_gen
       wide_cur_r   <= wide_nxt_r;
     end
     if (begin_d_r) begin
-      src_cur_r         <= src_nxt_r;
-      kb_cur_r          <= kb_nxt_r;
-      sec_before_cur_r  <= sec_before_nxt_r;
-      sec_after_cur_r   <= sec_after_nxt_r;
-      mask_cur_r        <= mask_nxt_r;
-      mem_win_cur_r     <= mem_win_r;
-      slot_code_hist_r  <= code_hist_r;
-      slot_noise_hist_r <= noise_hist_r;
+      src_cur_r          <= src_nxt_r;
+      kb_cur_r           <= kb_nxt_r;
+      sec_before_cur_r   <= sec_before_nxt_r;
+      sec_after_cur_r    <= sec_after_nxt_r;
+      cross_before_cur_r <= cross_before_nxt_r;
+      cross_after_cur_r  <= cross_after_nxt_r;
+      mask_cur_r         <= mask_nxt_r;
+      mem_win_cur_r      <= mem_win_r;
+      slot_code_hist_r   <= code_hist_r;
+      slot_noise_hist_r  <= noise_hist_r;
     end
   end
 
@@ -281,14 +305,24 @@ module sgn_code_gen
   end
 
   // REPLICA SELECT
+  assign prompt_crossed = KB_W'(prompt_pos_r) >= kb_cur_r;
+
   for (genvar tap = 0; tap < NUM_CODE_TAPS; tap++) begin : g_tap_sel
     logic raw_bit;
+    logic tap_after;
     logic sec_bit;
     assign raw_bit = (src_cur_r == SRC_MEM) ? mem_win_cur_r[tap_pos_r[tap]] :
         slot_code_hist_r[int'(tap_pos_r[tap])];
-    assign sec_bit = (KB_W'(tap_pos_r[tap]) >= kb_cur_r) ? sec_after_cur_r : sec_before_cur_r;
+    assign tap_after = KB_W'(tap_pos_r[tap]) >= kb_cur_r;
+    always_comb begin
+      if (prompt_crossed) begin
+        sec_bit = tap_after ? cross_after_cur_r : cross_before_cur_r;
+      end else begin
+        sec_bit = tap_after ? sec_after_cur_r : sec_before_cur_r;
+      end
+    end
     assign chip_bit[tap] = raw_bit ^ sec_bit ^ tap_boc_r[tap];
-    assign chip_on[tap] = !(mask_cur_r && (tap_pos_r[tap] == '0));
+    assign chip_on[tap]  = !(mask_cur_r && (tap_pos_r[tap] == '0));
   end
 
   assign noise_bit = slot_noise_hist_r[int'(prompt_pos_r)];
@@ -319,6 +353,21 @@ module sgn_code_gen
   a_window_range :
   assert property (p_window_range)
   else $error("sgn_code_gen prompt beyond the chip window");
+
+  // The secondary bits after the crossing hold for the rest of the slot.
+  logic slot_first_r;
+
+  always_ff @(posedge i_clk) begin
+    slot_first_r <= begin_d_r;
+  end
+
+  property p_crossed_holds;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        run_r && prompt_crossed |=> slot_first_r || !run_r || prompt_crossed;
+  endproperty
+  a_crossed_holds :
+  assert property (p_crossed_holds)
+  else $error("sgn_code_gen prompt went back across the epoch boundary");
 `endif
 
 endmodule

@@ -92,9 +92,13 @@ module sgn_corr_nco
   assign epoch = epoch_r + EPOCH_W'(dump);
   assign carr_cyc = carr_cyc_r + carr_hi_r + CYC_W'(carr_carry_r);
 
+  // An offset with a secondary index sets it for the epoch that begins at
+  // its dump instead of the increment.
   always_comb begin
     sec_idx = sec_r;
-    if (dump) begin
+    if (dump && i_slot.sec_set_after) begin
+      sec_idx = i_slot.sec_idx_after;
+    end else if (dump) begin
       sec_idx = (sec_r == i_slot.sec_len_m1) ? '0 : sec_r + 1'b1;
     end
   end
@@ -254,6 +258,27 @@ module sgn_corr_nco
   a_load_between_slots :
   assert property (p_load_between_slots)
   else $error("sgn_corr_nco slot load inside a slot");
+
+  logic [SEC_W-1:0] sec_set_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    sec_set_idx_r <= i_slot.sec_idx_after;
+  end
+
+  property p_sec_set_with_offset;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        i_pos_valid && i_slot.sec_set_after |-> i_slot.ofs_after;
+  endproperty
+  property p_sec_set_taken;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        final_take && use_after && i_slot.sec_set_after |=> o_final.sec_idx == sec_set_idx_r;
+  endproperty
+  a_sec_set_with_offset :
+  assert property (p_sec_set_with_offset)
+  else $error("sgn_corr_nco secondary index set without a due offset");
+  a_sec_set_taken :
+  assert property (p_sec_set_taken)
+  else $error("sgn_corr_nco secondary index of an offset lost before the write-back");
 `endif
 
 endmodule

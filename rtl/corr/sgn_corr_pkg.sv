@@ -227,6 +227,8 @@ package sgn_corr_pkg;
     logic signed [RATE_W-1:0] ofs_rate_now;
     logic ofs_after;
     logic signed [RATE_W-1:0] ofs_rate_after;
+    logic sec_set_after;  // the epoch after the dump takes sec_idx_after
+    logic [SEC_W-1:0] sec_idx_after;
     logic upd_pending_now;
     logic upd_pending_after;
     logic ofs_pending_now;

@@ -402,6 +402,8 @@ module sgn_corr_prep
         ofs_rate_now: ofs_now_r,
         ofs_after: ofs_due_r,
         ofs_rate_after: ofs_due_r ? i_ofs.ofs_rate : ofs_now_r,
+        sec_set_after: ofs_due_r && i_ofs.sec_set,
+        sec_idx_after: i_ofs.sec_idx,
         upd_pending_now: i_head.upd_pending,
         upd_pending_after: i_head.upd_pending && !upd_due_r,
         ofs_pending_now: i_head.ofs_pending,

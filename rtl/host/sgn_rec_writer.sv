@@ -27,6 +27,9 @@ module sgn_rec_writer
     input  logic   i_col_ev_valid,
     input  event_t i_col_ev,
     output logic   o_col_ev_ready,
+    input  logic   i_rs_ev_valid,
+    input  event_t i_rs_ev,
+    output logic   o_rs_ev_ready,
 
     // CONFIGURATION AND STATUS
     input  dma_cfg_t    i_cfg,
@@ -114,6 +117,13 @@ module sgn_rec_writer
   logic col_ev_full;
   logic col_ev_ovf;
   event_t col_ev_head;
+  logic rs_ev_push;
+  logic rs_ev_pop;
+  logic rs_ev_empty;
+  logic rs_ev_full;
+  logic rs_ev_ovf;
+  event_t rs_ev_head;
+  logic ev_none;
 
   // DUMP HOLDING REGISTER
   logic dq_hold_valid_r;
@@ -124,6 +134,7 @@ module sgn_rec_writer
   // ACCEPT STAGE
   logic sel_seq;
   logic sel_col;
+  logic sel_rs;
   logic sel_dq;
   logic sel_meas;
   logic sel_acq;
@@ -160,7 +171,7 @@ module sgn_rec_writer
   logic free_stale_r;
   logic [15:0] seq_r;
   logic [DROP_CNT_W-1:0] drop_cnt_r;
-  logic [1:0] seq_inc;
+  logic [2:0] seq_inc;
   logic [2:0] drop_inc;
   logic [2:0] drop_inc_r;
   logic [DROP_CNT_W:0] drop_sum;
@@ -221,6 +232,9 @@ module sgn_rec_writer
   assign col_ev_push = i_col_ev_valid && i_cfg.event_en && !col_ev_full;
   assign col_ev_ovf = i_col_ev_valid && i_cfg.event_en && col_ev_full;
   assign o_col_ev_ready = run_r;
+  assign rs_ev_push = i_rs_ev_valid && i_cfg.event_en && !rs_ev_full;
+  assign rs_ev_ovf = i_rs_ev_valid && i_cfg.event_en && rs_ev_full;
+  assign o_rs_ev_ready = run_r;
 
   sgn_fifo #(
       .DEPTH(EV_FIFO_DEPTH),
@@ -258,6 +272,24 @@ module sgn_rec_writer
       // verilator lint_on PINCONNECTEMPTY
   );
 
+  sgn_fifo #(
+      .DEPTH(EV_FIFO_DEPTH),
+      .WIDTH($bits(event_t))
+  ) u_rs_ev_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (rs_ev_push),
+      .i_data (i_rs_ev),
+      .i_pop  (rs_ev_pop),
+      .o_data (rs_ev_head),
+      .o_empty(rs_ev_empty),
+      .o_full (rs_ev_full),
+      // verilator lint_off PINCONNECTEMPTY
+      // The fill level is not needed, only the flags.
+      .o_count()
+      // verilator lint_on PINCONNECTEMPTY
+  );
+
   // DUMP HOLDING REGISTER
   // The queue head is copied in before it is judged, with its enable bit
   // already looked up, to keep the queue's output path off the decision.
@@ -287,12 +319,14 @@ module sgn_rec_writer
   // another off. Reset leaves the turn with the dumps.
   assign sel_seq = !seq_ev_empty;
   assign sel_col = seq_ev_empty && !col_ev_empty;
+  assign sel_rs  = seq_ev_empty && col_ev_empty && !rs_ev_empty;
+  assign ev_none = seq_ev_empty && col_ev_empty && rs_ev_empty;
 
   always_comb begin
     sel_dq   = 1'b0;
     sel_meas = 1'b0;
     sel_acq  = 1'b0;
-    if (seq_ev_empty && col_ev_empty) begin
+    if (ev_none) begin
       case (turn_r)
         TURN_DUMP: begin
           sel_meas = i_meas_valid;
@@ -313,12 +347,21 @@ module sgn_rec_writer
     end
   end
 
-  assign has_rec = sel_seq || sel_col || sel_dq || sel_meas || sel_acq;
-  assign is_event = sel_seq || sel_col;
+  assign has_rec = !ev_none || sel_dq || sel_meas || sel_acq;
+  assign is_event = !ev_none;
   assign two_units = sel_dq || sel_acq ||
       (sel_meas && (i_meas_rec.hdr.len_units != 8'(MEAS_HDR_REC_UNITS)));
-  assign ev_sel = sel_seq ? seq_ev_head : col_ev_head;
   assign discard = sel_dq && !dq_hold_en_r;
+
+  always_comb begin
+    if (sel_seq) begin
+      ev_sel = seq_ev_head;
+    end else if (sel_col) begin
+      ev_sel = col_ev_head;
+    end else begin
+      ev_sel = rs_ev_head;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -343,6 +386,7 @@ module sgn_rec_writer
 
   assign seq_ev_pop = take && sel_seq;
   assign col_ev_pop = take && sel_col;
+  assign rs_ev_pop = take && sel_rs;
   assign dq_take = take && sel_dq;
   assign o_meas_pop = take && sel_meas;
   assign o_acq_pop = take && sel_acq;
@@ -489,8 +533,8 @@ module sgn_rec_writer
 
   // SEQUENCE AND DROP COUNTS
   // Records lost behind an error response are counted as they are flushed.
-  assign seq_inc  = 2'(accept || drop) + 2'(seq_ev_ovf) + 2'(col_ev_ovf);
-  assign drop_inc = 3'(drop) + 3'(seq_ev_ovf) + 3'(col_ev_ovf) + 3'(cm_flush);
+  assign seq_inc  = 3'(accept || drop) + 3'(seq_ev_ovf) + 3'(col_ev_ovf) + 3'(rs_ev_ovf);
+  assign drop_inc = 3'(drop) + 3'(seq_ev_ovf) + 3'(col_ev_ovf) + 3'(rs_ev_ovf) + 3'(cm_flush);
   assign drop_sum = {1'b0, drop_cnt_r} + (DROP_CNT_W + 1)'(drop_inc_r);
 
   always_ff @(posedge i_clk) begin
@@ -722,8 +766,17 @@ module sgn_rec_writer
       i_acq_rec.hdr.len_units == 8'(ACQ_REC_UNITS));
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {sel_seq, sel_col, sel_dq, sel_meas, sel_acq}
+      {sel_seq, sel_col, sel_rs, sel_dq, sel_meas, sel_acq}
   ));
+  a_event_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) is_event |-> $onehot(
+      {sel_seq, sel_col, sel_rs}
+  ));
+  a_rs_ev_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rs_ev_valid && i_cfg.event_en && o_rs_ev_ready |-> rs_ev_push || rs_ev_ovf);
+  a_rs_ev_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rs_ev_pop |-> !rs_ev_empty);
 `endif
 
 endmodule

@@ -2,6 +2,7 @@
 module sgn_tlp
   import sgn_pkg::*;
   import sgn_tlp_pkg::*;
+  import sgn_lock_pkg::*;
 (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
@@ -29,6 +30,8 @@ module sgn_tlp
     input  loop_prof_t                     i_prof,
     input  logic        [       AID_W-1:0] i_aid_l1,
     input  logic        [       AID_W-1:0] i_aid_l5,
+    input  logic                           i_edge_valid,
+    input  lock_edge_t                     i_edge,
     output logic                           o_rep_valid,
     output loop_rep_t                      o_rep,
     output lock_entry_t [NUM_CHANNELS-1:0] o_lock
@@ -76,8 +79,44 @@ module sgn_tlp
     end
   end
 
+  // LOCK MONITOR EDGES
+  // Each channel holds its newest edge until its next dump is taken, which
+  // uses it up, or a LOOP command drops it. An edge arriving in the cycle of
+  // either is held for the next dump.
+  logic [NUM_CHANNELS-1:0] edge_held_r;
+  logic [NUM_CHANNELS-1:0][TAG_W-1:0] edge_tag_r;
+  logic [NUM_CHANNELS-1:0][EPOCH_W-1:0] edge_epoch_r;
+  logic [NUM_CHANNELS-1:0] edge_in;
+  logic [NUM_CHANNELS-1:0] edge_apply;
+  logic edge_sel;
+  logic [EPOCH_W-1:0] edge_epoch_sel;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      edge_in[c] = i_edge_valid && (i_edge.ch == CH_W'(c));
+      edge_apply[c] = taken[c] && edge_sel;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      edge_held_r <= '0;
+    end else begin
+      edge_held_r <= (edge_held_r & ~taken & ~loop_write) | edge_in;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (edge_in[c]) begin
+        edge_tag_r[c]   <= i_edge.tag;
+        edge_epoch_r[c] <= i_edge.epoch;
+      end
+    end
+  end
+
   // A request written in the cycle its channel's dump is taken is kept for
-  // the next dump.
+  // the next dump, and so are its settings over those of an edge used then.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -90,6 +129,9 @@ module sgn_tlp
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (loop_write[c]) begin
           cfg_r[c] <= loop_cfg_in;
+        end else if (edge_apply[c]) begin
+          cfg_r[c].edge_valid <= 1'b1;
+          cfg_r[c].edge_epoch <= edge_epoch_sel;
         end
       end
       reinit_req_r  <= (reinit_req_r & ~taken) | (loop_write & turn_on);
@@ -135,12 +177,25 @@ module sgn_tlp
   // Indexed selects give balanced mux trees on the pop path. The dump queue
   // only holds channels below NUM_CHANNELS.
   loop_cfg_t cfg_sel;
+  loop_cfg_t cfg_edge;
   logic reinit_sel;
   logic realign_sel;
   logic corr_sel;
   aid_ctx_t ctx_sel;
 
   assign cfg_sel = cfg_r[i_dq_dump.ch];
+  assign edge_sel = edge_held_r[i_dq_dump.ch] && (edge_tag_r[i_dq_dump.ch] == i_dq_dump.tag);
+  assign edge_epoch_sel = edge_epoch_r[i_dq_dump.ch];
+
+  // A used edge realigns the channel at this dump with its epoch.
+  always_comb begin
+    cfg_edge = cfg_sel;
+    if (edge_sel) begin
+      cfg_edge.edge_valid = 1'b1;
+      cfg_edge.edge_epoch = edge_epoch_sel;
+    end
+  end
+
   assign reinit_sel = reinit_req_r[i_dq_dump.ch];
   assign realign_sel = realign_req_r[i_dq_dump.ch];
   assign corr_sel = i_corr_en[i_dq_dump.ch];
@@ -184,9 +239,9 @@ module sgn_tlp
   always_ff @(posedge i_clk) begin
     if (take) begin
       dump_r <= i_dq_dump;
-      cfg_cur_r <= cfg_sel;
+      cfg_cur_r <= cfg_edge;
       reinit_cur_r <= reinit_sel;
-      realign_cur_r <= realign_sel;
+      realign_cur_r <= realign_sel || edge_sel;
       prof_cur_r <= prof_r[cfg_sel.profile];
       ctx_cur_r <= ctx_sel;
     end
@@ -512,6 +567,23 @@ module sgn_tlp
   a_state_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) last |-> state_out.tag == dump_r.tag)
   else $error("sgn_tlp state written back under another tag");
+
+  a_edge_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_edge_valid |-> int'(i_edge.ch) < NUM_CHANNELS)
+  else $error("sgn_tlp edge of channel %0d", i_edge.ch);
+
+  a_edge_used_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && !edge_in[i_dq_dump.ch] |=> !edge_held_r[dump_r.ch])
+  else $error("sgn_tlp edge still held after its channel's dump");
+
+  a_edge_realigns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && edge_sel && !loop_write[i_dq_dump.ch] |=>
+      realign_cur_r && cfg_cur_r.edge_valid && cfg_r[dump_r.ch].edge_valid &&
+      (cfg_r[dump_r.ch].edge_epoch == cfg_cur_r.edge_epoch))
+  else $error("sgn_tlp used edge did not reach the channel's settings");
 
   a_close_enabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) last && close |-> cfg_cur_r.enable)

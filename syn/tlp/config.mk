@@ -8,6 +8,8 @@ export DESIGN_NICKNAME = sgn_tlp
 REPO_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/../..)
 SGN_TLP_FILES = \
 	rtl/pkg/sgn_pkg.sv \
+	rtl/acq/sgn_acq_pkg.sv \
+	rtl/lock/sgn_lock_pkg.sv \
 	rtl/common/sgn_ram_sp.sv \
 	rtl/common/sgn_fifo.sv \
 	rtl/tlp/sgn_tlp_pkg.sv \
