@@ -6,3 +6,4 @@
 // shared definitions.
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/sgn_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/acq/sgn_acq_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/lock/sgn_lock_pkg.sv"

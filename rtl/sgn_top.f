@@ -42,6 +42,7 @@ rtl/host/sgn_regs_pkg.sv
 rtl/host/sgn_regs_axil.sv
 rtl/host/sgn_regs_file.sv
 rtl/host/sgn_regs_status.sv
+rtl/host/sgn_regs_lock.sv
 rtl/host/sgn_regs.sv
 rtl/host/sgn_meas_latch.sv
 rtl/host/sgn_rec_writer.sv

@@ -14,6 +14,7 @@ HEADER = ROOT / "sw" / "sgn_regs.h"
 REGS_RTL = ROOT / "rtl" / "host" / "sgn_regs_pkg.sv"
 PKG_RTL = ROOT / "rtl" / "pkg" / "sgn_pkg.sv"
 ACQ_PKG_RTL = ROOT / "rtl" / "acq" / "sgn_acq_pkg.sv"
+LOCK_PKG_RTL = ROOT / "rtl" / "lock" / "sgn_lock_pkg.sv"
 
 # Registers whose fields the header gives one macro each. Two registers of
 # the same layout (JOB_LFSR1_A and JOB_LFSR2_A) share one group.
@@ -30,6 +31,28 @@ FIELD_GROUPS = {
     "JOB_THRESH": ["JOB_THRESH"],
     "JOB_ARM": ["JOB_ARM"],
     "JOB_PUSH": [],
+    "REC_CTRL": ["REC_CTRL"],
+    "LOCK_CFG": ["LOCK_CFG"],
+    "LPROF_CN0": ["LPROF_CN0"],
+    "LPROF_OUT": ["LPROF_OUT"],
+    "LPROF_HOLD": ["LPROF_HOLD"],
+    "LPROF_SLIP": ["LPROF_SLIP"],
+    "LPROF_SP": ["LPROF_SP"],
+    "LPROF_CMD": [],
+    "XC_CTRL": ["XC_CTRL"],
+    "XC_GAP": ["XC_GAP"],
+    "XC_TABLE": [],
+    "LOCK_STATE": [],
+    "TMPL_SHAPE": ["TMPL_SHAPE"],
+    "TMPL_WARM": ["TMPL_WARM"],
+    "TMPL_SCALE": ["TMPL_SCALE"],
+    "TMPL_THRESH": ["TMPL_THRESH"],
+    "TMPL_CMD": [],
+}
+
+# Registers that hold one entry per byte, each laid out as the XC_TABLE group.
+PER_BYTE_GROUPS = {
+    "XC_TABLE": ["XC_TABLE_L1_A", "XC_TABLE_L1_B", "XC_TABLE_L5_A", "XC_TABLE_L5_B"],
 }
 
 passed = 0
@@ -137,9 +160,10 @@ def header_field(body):
 
 
 def check_fields(header_text, regs_text, values, rw_masks):
-    """Field macros of the acquisition registers against the RTL positions."""
+    """Field macros of the registers in FIELD_GROUPS against the RTL positions."""
+    prefixes = "|".join(sorted(FIELD_GROUPS, key=len, reverse=True))
     rtl_ints = {m.group(1): evaluate(m.group(2), values) for m in re.finditer(
-        r"localparam\s+int\s+((?:ACQ|JOB)_\w+)\s*=\s*([^;]+);", regs_text)}
+        rf"localparam\s+int\s+((?:{prefixes})_\w+)\s*=\s*([^;]+);", regs_text)}
     macros = {}
     for match in re.finditer(r"^#define\s+SGN_(\w+?)(\(\w+\))?[ \t]+(.+?)\s*$", header_text, re.M):
         macros[match.group(1)] = (match.group(2) is not None, match.group(3))
@@ -193,17 +217,26 @@ def check_fields(header_text, regs_text, values, rw_masks):
                 check(rw_masks[register] == union,
                       f"{register}: RTL write mask {rw_masks[register]:#010x}, header fields "
                       f"{union:#010x}")
+        for register in PER_BYTE_GROUPS.get(group, []):
+            check(union < 0x100, f"{group} fields do not fit one byte: {union:#x}")
+            check(register in rw_masks, f"{register} is not a read-write register in the RTL")
+            if register in rw_masks:
+                check(rw_masks[register] == union * 0x0101_0101,
+                      f"{register}: RTL write mask {rw_masks[register]:#010x}, header fields "
+                      f"{union:#04x} in every byte")
 
 
-def rw_mask_table(regs_text):
-    addr_list = re.search(r"RW_ADDR\[NUM_RW\]\s*=\s*'\{([^}]*)\}", regs_text)
-    mask_list = re.search(r"RW_MASK\[NUM_RW\]\s*=\s*'\{([^}]*)\}", regs_text)
-    check(addr_list is not None and mask_list is not None, "RW_ADDR or RW_MASK not found")
+def rw_mask_table(regs_text, table="RW"):
+    addr_list = re.search(rf"\b{table}_ADDR\[NUM_{table}\]\s*=\s*'\{{([^}}]*)\}}", regs_text)
+    mask_list = re.search(rf"\b{table}_MASK\[NUM_{table}\]\s*=\s*'\{{([^}}]*)\}}", regs_text)
+    check(addr_list is not None and mask_list is not None,
+          f"{table}_ADDR or {table}_MASK not found")
     if addr_list is None or mask_list is None:
         return {}
     names = [n.strip()[len("ADDR_"):] for n in addr_list.group(1).split(",")]
     masks = [sv_number(m) for m in mask_list.group(1).split(",")]
-    check(len(names) == len(masks), f"{len(names)} RW_ADDR entries, {len(masks)} RW_MASK entries")
+    check(len(names) == len(masks),
+          f"{len(names)} {table}_ADDR entries, {len(masks)} {table}_MASK entries")
     return dict(zip(names, masks))
 
 
@@ -214,7 +247,8 @@ def main():
     header = header_defines(header_text)
     pkg = package_values(pkg_text)
     acq = package_values(ACQ_PKG_RTL.read_text(), pkg)
-    regs = package_values(regs_text, acq)
+    lock = package_values(LOCK_PKG_RTL.read_text(), acq)
+    regs = package_values(regs_text, lock)
 
     # REGISTER ADDRESSES
     rtl_addr = {
@@ -277,6 +311,15 @@ def main():
               ("RS_PERIOD_RESET", "SGN_ACQ_RS_PERIOD_RESET"),
               ("ACQ_CTRL_RESET", "SGN_ACQ_CTRL_RESET"),
               ("ACQ_RESULT_REGS", "SGN_ACQ_RESULT_REGS")]
+    pairs += [("XC_CTRL_RESET", "SGN_XC_CTRL_RESET"), ("XC_BIT_RESET", "SGN_XC_BIT_RESET"),
+              ("REC_L5_CODE_RATE0_RESET", "SGN_REC_L5_CODE_RATE0_RESET"),
+              ("REC_L5_PERIOD0_LO_RESET", "SGN_REC_L5_PERIOD0_LO_RESET"),
+              ("NUM_LOCK_PROFILES", "SGN_NUM_LOCK_PROFILES"),
+              ("NUM_TEMPLATES", "SGN_NUM_TEMPLATES"), ("XC_ENTRIES", "SGN_XC_ENTRIES")]
+    for prefix in ("LOSS_", "FALSE_", "DIR_", "DROP_"):
+        names = [name for name in lock if name.startswith(prefix) and name not in acq]
+        check(len(names) > 0, f"no {prefix} localparam found in sgn_lock_pkg.sv")
+        pairs += [(name, f"SGN_{name}") for name in names]
     acq_flags = [name for name in acq if name.startswith("ACQ_FLAG_")]
     check(len(acq_flags) > 0, "no ACQ_FLAG_ localparam found in sgn_acq_pkg.sv")
     pairs += [(name, f"SGN_{name}") for name in acq_flags]
@@ -293,8 +336,28 @@ def main():
             check(expect == header[hdr_name],
                   f"{hdr_name} is {header[hdr_name]:#x}, package gives {expect:#x}")
 
-    # ACQUISITION REGISTER FIELDS
-    check_fields(header_text, regs_text, regs, rw_mask_table(regs_text))
+    # LOCK FLAGS
+    # One-bit flags are bits of the flags byte, the two-bit ones extract macros.
+    lock_flags = {name: value for name, value in pkg.items() if name.startswith("LF_")}
+    check(len(lock_flags) > 0, "no LF_ localparam found in sgn_pkg.sv")
+    wide_flags = {"LF_MODE": 2, "LF_SLIP": 2}
+    flag_macros = {m.group(1): m.group(2) for m in re.finditer(
+        r"^#define\s+SGN_(LF_\w+?)(?:\(\w+\))?[ \t]+(.+?)\s*$", header_text, re.M)}
+    for name in sorted(set(lock_flags) | set(flag_macros)):
+        check(name in lock_flags, f"SGN_{name} has no {name} in sgn_pkg.sv")
+        check(name in flag_macros, f"{name} has no SGN_{name} in the header")
+        if name in lock_flags and name in flag_macros:
+            width = wide_flags.get(name, 1)
+            check(header_field(flag_macros[name]) == ((1 << width) - 1, lock_flags[name]),
+                  f"SGN_{name} is {flag_macros[name]}, sgn_pkg.sv gives bit {lock_flags[name]} "
+                  f"width {width}")
+
+    # REGISTER FIELDS
+    rw_masks = rw_mask_table(regs_text)
+    lock_rw_masks = rw_mask_table(regs_text, "LOCK_RW")
+    for name in sorted(set(rw_masks) & set(lock_rw_masks)):
+        check(False, f"{name} is in both RW_ADDR and LOCK_RW_ADDR")
+    check_fields(header_text, regs_text, regs, {**rw_masks, **lock_rw_masks})
 
     # DUMP FLAG POSITIONS
     match = re.search(r"typedef struct packed \{([^{}]*)\}\s*dump_flags_t;", pkg_text)

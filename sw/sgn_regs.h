@@ -125,11 +125,56 @@
 #define SGN_REG_JOB_PER_AID     0x0C80u
 #define SGN_REG_JOB_PUSH        0x0C84u
 #define SGN_REG_ACQ_RESULT0     0x0CC0u
+#define SGN_REG_REC_CTRL        0x0E00u
+#define SGN_REG_LOCK_STALL      0x0E04u
+#define SGN_REG_LOCK_DROP       0x0E08u
+#define SGN_REG_REC_EVENT_DROP  0x0E0Cu
+#define SGN_REG_LOCK_CFG        0x0E10u
+#define SGN_REG_LOCK_CODE_OFS   0x0E14u
+#define SGN_REG_LPROF_CN0       0x0E20u
+#define SGN_REG_LPROF_OUT       0x0E24u
+#define SGN_REG_LPROF_HOLD      0x0E28u
+#define SGN_REG_LPROF_SLIP      0x0E2Cu
+#define SGN_REG_LPROF_SP        0x0E30u
+#define SGN_REG_LPROF_SLEW      0x0E34u
+#define SGN_REG_LPROF_CMD       0x0E38u
+#define SGN_REG_XC_CTRL         0x0E40u
+#define SGN_REG_XC_GAP          0x0E44u
+#define SGN_REG_XC_TOL          0x0E48u
+#define SGN_REG_XC_MOD          0x0E4Cu
+#define SGN_REG_XC_INV          0x0E50u
+#define SGN_REG_XC_BIT          0x0E54u
+#define SGN_REG_XC_TABLE_L1_A   0x0E58u
+#define SGN_REG_XC_TABLE_L1_B   0x0E5Cu
+#define SGN_REG_XC_TABLE_L5_A   0x0E60u
+#define SGN_REG_XC_TABLE_L5_B   0x0E64u
+#define SGN_REG_REC_L5_IF           0x0E80u
+#define SGN_REG_REC_L5_CODE_RATE0   0x0E84u
+#define SGN_REG_REC_L5_PERIOD0_LO   0x0E88u
+#define SGN_REG_REC_L5_PERIOD0_HI   0x0E8Cu
+#define SGN_REG_REC_L5_PER_AID      0x0E90u
+#define SGN_REG_TMPL_SHAPE          0x0EA0u
+#define SGN_REG_TMPL_WARM           0x0EA4u
+#define SGN_REG_TMPL_SCALE          0x0EA8u
+#define SGN_REG_TMPL_STEP           0x0EACu
+#define SGN_REG_TMPL_THRESH         0x0EB0u
+#define SGN_REG_TMPL_CODE_RATE      0x0EB4u
+#define SGN_REG_TMPL_CODE_RATE0     0x0EB8u
+#define SGN_REG_TMPL_PERIOD0_LO     0x0EBCu
+#define SGN_REG_TMPL_PERIOD0_HI     0x0EC0u
+#define SGN_REG_TMPL_PER_AID        0x0EC4u
+#define SGN_REG_TMPL_CMD            0x0EC8u
+#define SGN_REG_REC_REQ_LO          0x0ED0u
+#define SGN_REG_REC_REQ_HI          0x0ED4u
+#define SGN_REG_REC_WAIT_LO         0x0ED8u
+#define SGN_REG_REC_WAIT_HI         0x0EDCu
+#define SGN_REG_LOCK_STATE          0x0F00u
 
 #define SGN_NUM_CHANNELS 60u
 #define SGN_CH_STATE(ch) (SGN_REG_CH_STATE + 4u * (uint32_t)(ch))
 #define SGN_ACQ_RESULT_REGS 16u
 #define SGN_ACQ_RESULT(i) (SGN_REG_ACQ_RESULT0 + 4u * (uint32_t)(i))
+#define SGN_LOCK_STATE(ch) (SGN_REG_LOCK_STATE + 4u * (uint32_t)(ch))
 
 /* IDENTIFICATION */
 #define SGN_ID_VALUE      0x53474E31u
@@ -151,6 +196,8 @@
 #define SGN_IRQ_AGC       (1u << 7)
 #define SGN_IRQ_ACQ_DONE  (1u << 8)
 #define SGN_IRQ_ACQ_FULL  (1u << 9)
+#define SGN_IRQ_LOSS      (1u << 10)
+#define SGN_IRQ_RECOVERY  (1u << 11)
 
 /* SAMPLE INTERFACE FIELDS */
 #define SGN_DC_CTRL_L1_EN       (1u << 0)
@@ -171,6 +218,7 @@
 #define SGN_CMD_OFFSET 4u
 #define SGN_CMD_STOP   5u
 #define SGN_CMD_LOOP   6u
+#define SGN_CMD_LOCK   7u
 #define SGN_CMD(op, ch)        ((((uint32_t)(op) & 0x7u) << 8) | ((uint32_t)(ch) & 0x3Fu))
 #define SGN_CMD_STATUS_BUSY    (1u << 0)
 
@@ -258,6 +306,80 @@
 #define SGN_JOB_ARM_EPOCH(e)          (((uint32_t)(e) & 0xFFFFu) << 16)
 #define SGN_JOB_PUSH_GO               (1u << 0)
 
+/* LOCK MONITOR FIELDS */
+#define SGN_NUM_LOCK_PROFILES 4u
+#define SGN_NUM_TEMPLATES     2u
+#define SGN_XC_ENTRIES        8u
+#define SGN_XC_CTRL_RESET             0x18041C20u
+#define SGN_XC_BIT_RESET              1227600u
+#define SGN_REC_L5_CODE_RATE0_RESET   0x2AAAAAABu
+#define SGN_REC_L5_PERIOD0_LO_RESET   0xEFC40000u
+
+#define SGN_REC_CTRL_ENABLE           (1u << 0)
+#define SGN_REC_CTRL_MAX_NARROW(n)    (((uint32_t)(n) & 0xFu) << 4)
+#define SGN_REC_CTRL_MAX_WARM(n)      (((uint32_t)(n) & 0xFu) << 8)
+#define SGN_LOCK_CFG_REC_EN           (1u << 0)
+#define SGN_LOCK_CFG_BOC              (1u << 1)
+#define SGN_LOCK_CFG_XC_WEAK          (1u << 2)
+#define SGN_LOCK_CFG_PILOT            (1u << 3)
+#define SGN_LOCK_CFG_PROFILE(p)       (((uint32_t)(p) & 0x3u) << 4)
+#define SGN_LOCK_CFG_TMPL             (1u << 6)
+#define SGN_LOCK_CFG_START            (1u << 7)
+#define SGN_LOCK_CFG_BIT_LEN(n)       (((uint32_t)(n) & 0x1Fu) << 8)
+#define SGN_LOCK_CFG_PARTNER(ch)      (((uint32_t)(ch) & 0x3Fu) << 16)
+#define SGN_LOCK_CFG_PARTNER_VALID    (1u << 22)
+#define SGN_LOCK_CFG_EPOCH_RATIO(r)   (((uint32_t)(r) & 0x7u) << 24)
+
+#define SGN_LPROF_CN0_NW_M(m)         ((uint32_t)(m) & 0x1Fu)
+#define SGN_LPROF_CN0_NW_K(k)         (((uint32_t)(k) & 0xFFu) << 8)
+#define SGN_LPROF_CN0_BIAS(b)         (((uint32_t)(b) & 0xFFu) << 16)
+#define SGN_LPROF_CN0_PLI_TH(t)       (((uint32_t)(t) & 0xFFu) << 24)
+#define SGN_LPROF_OUT_W(w)            ((uint32_t)(w) & 0x3Fu)
+#define SGN_LPROF_OUT_N(n)            (((uint32_t)(n) & 0xFu) << 8)
+#define SGN_LPROF_OUT_NF_K(k)         (((uint32_t)(k) & 0xFu) << 12)
+#define SGN_LPROF_OUT_TH(t)           (((uint32_t)(t) & 0xFFFFu) << 16)
+#define SGN_LPROF_HOLD_MAX(h)         ((uint32_t)(h) & 0xFFu)
+#define SGN_LPROF_HOLD_BS_MIN(n)      (((uint32_t)(n) & 0x3Fu) << 8)
+#define SGN_LPROF_HOLD_BS_GAP(n)      (((uint32_t)(n) & 0x3Fu) << 16)
+#define SGN_LPROF_SLIP_TH(t)          ((uint32_t)(t) & 0xFFFFu)
+#define SGN_LPROF_SP_W(w)             ((uint32_t)(w) & 0x3Fu)
+#define SGN_LPROF_SP_N(n)             (((uint32_t)(n) & 0x3Fu) << 8)
+#define SGN_LPROF_CMD_PROFILE(p)      ((uint32_t)(p) & 0x3u)
+
+#define SGN_XC_CTRL_LEN(n)            ((uint32_t)(n) & 0x3Fu)
+#define SGN_XC_CTRL_HI(n)             (((uint32_t)(n) & 0x3Fu) << 8)
+#define SGN_XC_CTRL_LO(n)             (((uint32_t)(n) & 0x3Fu) << 16)
+#define SGN_XC_CTRL_WINDOWS(n)        (((uint32_t)(n) & 0xFFu) << 24)
+#define SGN_XC_GAP_CN0(g)             ((uint32_t)(g) & 0xFFu)
+/* One table entry per byte, entry 4k + i of a band in byte i of word k */
+#define SGN_XC_TABLE_CH(ch)           ((uint32_t)(ch) & 0x3Fu)
+#define SGN_XC_TABLE_VALID            (1u << 7)
+
+#define SGN_LOCK_STATE_TAG(v)         ((uint32_t)(v) & 0xFFu)
+#define SGN_LOCK_STATE_CN0_VALID      (1u << 8)
+#define SGN_LOCK_STATE_CN0(v)         (((uint32_t)(v) >> 16) & 0xFFu)
+#define SGN_LOCK_STATE_FLAGS(v)       (((uint32_t)(v) >> 24) & 0xFFu)
+/* Lock flags, within SGN_LOCK_STATE_FLAGS */
+#define SGN_LF_LOOP                   (1u << 0)
+#define SGN_LF_MODE(f)                (((uint32_t)(f) >> 1) & 0x3u)
+#define SGN_LF_CODE                   (1u << 3)
+#define SGN_LF_PHASE                  (1u << 4)
+#define SGN_LF_SYNC                   (1u << 5)
+#define SGN_LF_SLIP(f)                (((uint32_t)(f) >> 6) & 0x3u)
+
+/* RECOVERY FIELDS */
+#define SGN_TMPL_SHAPE_ID(id)         ((uint32_t)(id) & 0xFFu)
+#define SGN_TMPL_SHAPE_SIZE_16K       (1u << 9)
+#define SGN_TMPL_SHAPE_K(k)           (((uint32_t)(k) & 0x1Fu) << 10)
+#define SGN_TMPL_SHAPE_NBINS(n)       (((uint32_t)(n) & 0x7Fu) << 16)
+#define SGN_TMPL_SHAPE_EXCL(w)        (((uint32_t)(w) & 0x1Fu) << 24)
+#define SGN_TMPL_WARM_NBINS(n)        ((uint32_t)(n) & 0x7Fu)
+#define SGN_TMPL_SCALE_PROD_SHIFT(s)  ((uint32_t)(s) & 0xFu)
+#define SGN_TMPL_SCALE_PWR_SHIFT(s)   (((uint32_t)(s) & 0x1Fu) << 8)
+#define SGN_TMPL_THRESH_NOISE(t)      ((uint32_t)(t) & 0xFFFFu)
+#define SGN_TMPL_THRESH_SECOND(t)     (((uint32_t)(t) & 0xFFFFu) << 16)
+#define SGN_TMPL_CMD_TEMPLATE(t)      ((uint32_t)(t) & 0x1u)
+
 /* DMA FIELDS */
 #define SGN_DMA_CTRL_ENABLE       (1u << 0)
 #define SGN_DMA_CTRL_EVENT_EN     (1u << 1)
@@ -283,6 +405,24 @@
 #define SGN_EV_TIME_LOST 0x02u
 #define SGN_EV_DUMP_LOST 0x03u
 #define SGN_EV_STALL     0x04u
+#define SGN_EV_LOSS          0x05u
+#define SGN_EV_FALSE_LOCK    0x06u
+#define SGN_EV_RECENTER      0x07u
+#define SGN_EV_REQUEUE       0x08u
+#define SGN_EV_REACQUIRED    0x09u
+#define SGN_EV_DROP          0x0Au
+#define SGN_EV_PARTNER_START 0x0Bu
+#define SGN_EV_SEC_SYNC      0x0Cu
+
+/* Event arguments: loss cause, false-lock kind, direction, drop cause */
+#define SGN_LOSS_OUTAGE      1u
+#define SGN_LOSS_STALL       2u
+#define SGN_FALSE_SIDE_PEAK  1u
+#define SGN_FALSE_XCORR      2u
+#define SGN_DIR_ADVANCE      1u
+#define SGN_DIR_RETARD       2u
+#define SGN_DROP_NO_PATH     1u
+#define SGN_DROP_FAILURES    2u
 
 #define SGN_TL_SATURATED 1u
 #define SGN_TL_RESTART   2u

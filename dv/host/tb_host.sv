@@ -2,6 +2,7 @@
 module tb_host;
   import sgn_pkg::*;
   import sgn_acq_pkg::*;
+  import sgn_lock_pkg::*;
   import sgn_tb_pkg::*;
 
   timeunit 1ps; timeprecision 1ps;
@@ -57,11 +58,60 @@ module tb_host;
   localparam logic [31:0] RS_RATE_AT_RESET = 32'h1115_5667;
   localparam logic [31:0] RS_PERIOD_AT_RESET = 32'h0EFC_4000;
   localparam int ACQ_FULL_BIT = 6;  // in ACQ_STATUS
-  localparam int NUM_IRQ = 10;
+  localparam int NUM_IRQ = 12;
   localparam int IRQ_BIT_ACQ_DONE = 8;
   localparam int IRQ_BIT_ACQ_FULL = 9;
-  localparam logic [31:0] IRQ_ALL = 32'h0000_03FF;
+  localparam logic [31:0] IRQ_ALL = 32'h0000_0FFF;
   localparam logic [7:0] TYPE_ACQ = 8'h04;
+
+  // LOCK MONITOR AND RECOVERY REGISTERS
+  localparam logic [15:0] REG_REC_CTRL = 16'h0E00;
+  localparam logic [15:0] REG_LOCK_STALL = 16'h0E04;
+  localparam logic [15:0] REG_LOCK_DROP = 16'h0E08;
+  localparam logic [15:0] REG_REC_EVENT_DROP = 16'h0E0C;
+  localparam logic [15:0] REG_LOCK_CFG = 16'h0E10;
+  localparam logic [15:0] REG_LOCK_CODE_OFS = 16'h0E14;
+  localparam logic [15:0] REG_LPROF_CN0 = 16'h0E20;
+  localparam logic [15:0] REG_LPROF_OUT = 16'h0E24;
+  localparam logic [15:0] REG_LPROF_HOLD = 16'h0E28;
+  localparam logic [15:0] REG_LPROF_SLIP = 16'h0E2C;
+  localparam logic [15:0] REG_LPROF_SP = 16'h0E30;
+  localparam logic [15:0] REG_LPROF_SLEW = 16'h0E34;
+  localparam logic [15:0] REG_LPROF_CMD = 16'h0E38;
+  localparam logic [15:0] REG_XC_CTRL = 16'h0E40;
+  localparam logic [15:0] REG_XC_GAP = 16'h0E44;
+  localparam logic [15:0] REG_XC_TOL = 16'h0E48;
+  localparam logic [15:0] REG_XC_MOD = 16'h0E4C;
+  localparam logic [15:0] REG_XC_INV = 16'h0E50;
+  localparam logic [15:0] REG_XC_BIT = 16'h0E54;
+  localparam logic [15:0] REG_XC_TABLE = 16'h0E58;  // L1_A, L1_B, L5_A, L5_B in turn
+  localparam logic [15:0] REG_REC_L5_IF = 16'h0E80;
+  localparam logic [15:0] REG_REC_L5_CODE_RATE0 = 16'h0E84;
+  localparam logic [15:0] REG_REC_L5_PERIOD0_LO = 16'h0E88;
+  localparam logic [15:0] REG_REC_L5_PERIOD0_HI = 16'h0E8C;
+  localparam logic [15:0] REG_REC_L5_PER_AID = 16'h0E90;
+  localparam logic [15:0] REG_TMPL_SHAPE = 16'h0EA0;
+  localparam logic [15:0] REG_TMPL_WARM = 16'h0EA4;
+  localparam logic [15:0] REG_TMPL_SCALE = 16'h0EA8;
+  localparam logic [15:0] REG_TMPL_STEP = 16'h0EAC;
+  localparam logic [15:0] REG_TMPL_THRESH = 16'h0EB0;
+  localparam logic [15:0] REG_TMPL_CODE_RATE = 16'h0EB4;
+  localparam logic [15:0] REG_TMPL_CODE_RATE0 = 16'h0EB8;
+  localparam logic [15:0] REG_TMPL_PERIOD0_LO = 16'h0EBC;
+  localparam logic [15:0] REG_TMPL_PERIOD0_HI = 16'h0EC0;
+  localparam logic [15:0] REG_TMPL_PER_AID = 16'h0EC4;
+  localparam logic [15:0] REG_TMPL_CMD = 16'h0EC8;
+  localparam logic [15:0] REG_REC_REQ_LO = 16'h0ED0;
+  localparam logic [15:0] REG_REC_REQ_HI = 16'h0ED4;
+  localparam logic [15:0] REG_REC_WAIT_LO = 16'h0ED8;
+  localparam logic [15:0] REG_REC_WAIT_HI = 16'h0EDC;
+  localparam logic [15:0] REG_LOCK_STATE = 16'h0F00;
+  localparam logic [31:0] XC_CTRL_AT_RESET = 32'h1804_1C20;
+  localparam logic [31:0] XC_BIT_AT_RESET = 32'd1_227_600;
+  localparam logic [31:0] L5_CODE_RATE0_AT_RESET = 32'h2AAA_AAAB;
+  localparam logic [31:0] L5_PERIOD0_LO_AT_RESET = 32'hEFC4_0000;
+  localparam int NUM_LPROF_REGS = 6;  // LPROF_CN0 to LPROF_SLEW
+  localparam int NUM_TMPL_REGS = 10;  // TMPL_SHAPE to TMPL_PER_AID
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -176,6 +226,25 @@ module tb_host;
   logic acq_src_valid = 1'b0;
   acq_rec_t acq_src_rec = '0;
   logic acq_src_pop;
+  logic lock_we;
+  logic [CH_W-1:0] lock_ch;
+  lock_cfg_t lock_cfg;
+  logic lock_start;
+  logic lprof_we;
+  logic [LPROF_W-1:0] lprof_idx;
+  lock_prof_t lprof;
+  xc_cfg_t xc_cfg;
+  logic [1:0][XC_ENTRIES-1:0] xc_clear;
+  logic [31:0] lock_stall;
+  lock_entry_t [NUM_CHANNELS-1:0] lock_in = '0;
+  logic [31:0] lock_drop_in = '0;
+  rec_cfg_t rec_cfg;
+  logic tmpl_we;
+  logic tmpl_idx;
+  rec_tmpl_t tmpl;
+  logic [31:0] rec_ev_drop_in = '0;
+  logic [NUM_CHANNELS-1:0] rec_req_in = '0;
+  logic [NUM_CHANNELS-1:0] rec_wait_in = '0;
 
   always_comb begin
     irq_set = irq_stub;
@@ -233,6 +302,25 @@ module tb_host;
       .o_acq_push_job    (acq_push_job),
       .i_acq_status      (acq_status_in),
       .i_acq_last_rec    (acq_last_rec_in),
+      .o_lock_we         (lock_we),
+      .o_lock_ch         (lock_ch),
+      .o_lock_cfg        (lock_cfg),
+      .o_lock_start      (lock_start),
+      .o_lprof_we        (lprof_we),
+      .o_lprof_idx       (lprof_idx),
+      .o_lprof           (lprof),
+      .o_xc_cfg          (xc_cfg),
+      .o_xc_clear        (xc_clear),
+      .o_lock_stall      (lock_stall),
+      .i_lock            (lock_in),
+      .i_lock_drop       (lock_drop_in),
+      .o_rec_cfg         (rec_cfg),
+      .o_tmpl_we         (tmpl_we),
+      .o_tmpl_idx        (tmpl_idx),
+      .o_tmpl            (tmpl),
+      .i_rec_ev_drop     (rec_ev_drop_in),
+      .i_rec_req_map     (rec_req_in),
+      .i_rec_wait_map    (rec_wait_in),
       .o_dma_cfg         (dma_cfg),
       .i_sample_idx      (sample_idx),
       .i_gap_count       (gap_count_in),
@@ -264,6 +352,9 @@ module tb_host;
       .i_col_ev_valid(col_ev_valid),
       .i_col_ev      (col_ev),
       .o_col_ev_ready(col_ev_ready),
+      .i_rs_ev_valid (1'b0),
+      .i_rs_ev       ('0),
+      .o_rs_ev_ready (),
       .i_cfg         (dma_cfg),
       .o_status      (dma_status),
       .o_rec_pulse   (rec_pulse),
@@ -887,6 +978,38 @@ module tb_host;
     add_rw(REG_JOB_PERIOD0_LO, 32'h0, 32'hFFFF_FFFF);
     add_rw(REG_JOB_PERIOD0_HI, 32'h0, 32'h0000_00FF);
     add_rw(REG_JOB_PER_AID, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_REC_CTRL, 32'h0, 32'h0000_0FF1);
+    add_rw(REG_LOCK_STALL, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_LOCK_CFG, 32'h0, 32'h077F_1FFF);
+    add_rw(REG_LOCK_CODE_OFS, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_LPROF_CN0, 32'h0, 32'hFFFF_FF1F);
+    add_rw(REG_LPROF_OUT, 32'h0, 32'hFFFF_FF3F);
+    add_rw(REG_LPROF_HOLD, 32'h0, 32'h003F_3FFF);
+    add_rw(REG_LPROF_SLIP, 32'h0, 32'h0000_FFFF);
+    add_rw(REG_LPROF_SP, 32'h0, 32'h0000_3F3F);
+    add_rw(REG_LPROF_SLEW, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_XC_CTRL, XC_CTRL_AT_RESET, 32'hFF3F_3F3F);
+    add_rw(REG_XC_GAP, 32'h0, 32'h0000_00FF);
+    add_rw(REG_XC_TOL, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_XC_MOD, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_XC_INV, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_XC_BIT, XC_BIT_AT_RESET, 32'hFFFF_FFFF);
+    for (int i = 0; i < 4; i++) add_rw(REG_XC_TABLE + 16'(4 * i), 32'h0, 32'hBFBF_BFBF);
+    add_rw(REG_REC_L5_IF, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_REC_L5_CODE_RATE0, L5_CODE_RATE0_AT_RESET, 32'hFFFF_FFFF);
+    add_rw(REG_REC_L5_PERIOD0_LO, L5_PERIOD0_LO_AT_RESET, 32'hFFFF_FFFF);
+    add_rw(REG_REC_L5_PERIOD0_HI, 32'h0, 32'h0000_00FF);
+    add_rw(REG_REC_L5_PER_AID, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_TMPL_SHAPE, 32'h0, 32'h1F7F_7EFF);
+    add_rw(REG_TMPL_WARM, 32'h0, 32'h0000_007F);
+    add_rw(REG_TMPL_SCALE, 32'h0, 32'h0000_1F0F);
+    add_rw(REG_TMPL_STEP, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_TMPL_THRESH, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_TMPL_CODE_RATE, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_TMPL_CODE_RATE0, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_TMPL_PERIOD0_LO, 32'h0, 32'hFFFF_FFFF);
+    add_rw(REG_TMPL_PERIOD0_HI, 32'h0, 32'h0000_00FF);
+    add_rw(REG_TMPL_PER_AID, 32'h0, 32'hFFFF_FFFF);
   endfunction
 
   // Value read back after a write, with the table's clamps.
@@ -948,8 +1071,18 @@ module tb_host;
     reg_expect(REG_ACQ_REQ_LO, 32'h0, {" ACQ_REQ_LO ", when});
     reg_expect(REG_ACQ_REQ_HI, 32'h0, {" ACQ_REQ_HI ", when});
     reg_expect(REG_JOB_PUSH, 32'h0, {" JOB_PUSH ", when});
+    reg_expect(REG_LOCK_DROP, 32'h0, {" LOCK_DROP ", when});
+    reg_expect(REG_REC_EVENT_DROP, 32'h0, {" REC_EVENT_DROP ", when});
+    reg_expect(REG_LPROF_CMD, 32'h0, {" LPROF_CMD ", when});
+    reg_expect(REG_TMPL_CMD, 32'h0, {" TMPL_CMD ", when});
+    reg_expect(REG_REC_REQ_LO, 32'h0, {" REC_REQ_LO ", when});
+    reg_expect(REG_REC_REQ_HI, 32'h0, {" REC_REQ_HI ", when});
+    reg_expect(REG_REC_WAIT_LO, 32'h0, {" REC_WAIT_LO ", when});
+    reg_expect(REG_REC_WAIT_HI, 32'h0, {" REC_WAIT_HI ", when});
+    for (int ch = 0; ch < NUM_CHANNELS; ch++)
+      reg_expect(REG_LOCK_STATE + 16'(4 * ch), 32'h0, $sformatf(" LOCK_STATE %0d %s", ch, when));
     for (int i = 0; i < ACQ_RESULT_REGS; i++)
-    reg_expect(REG_ACQ_RESULT0 + 16'(4 * i), 32'h0, $sformatf(" ACQ_RESULT%0d %s", i, when));
+      reg_expect(REG_ACQ_RESULT0 + 16'(4 * i), 32'h0, $sformatf(" ACQ_RESULT%0d %s", i, when));
     foreach (rw_regs[i]) reg_expect(rw_regs[i].addr, rw_regs[i].reset, {" reset ", when});
     check(irq == 1'b0, {"o_irq after reset ", when});
     check(!host_valid && !code_we, {"command or code write after reset ", when});
@@ -967,10 +1100,20 @@ module tb_host;
     check(aid_l1 == 26'h02A_8E4C && aid_l5 == 26'h239_E0D6, {"aiding factors after reset ", when});
     check(!meas_cfg.periodic && meas_cfg.period == 32'd6_138_000 && meas_index == '0, {
           "measurement settings after reset ", when});
-    check(!acq_cfg.enable && acq_cfg.rs_shift == 4'd5 && acq_cfg.if_rate == '0 &&
-              acq_cfg.rs_rate == RS_RATE_AT_RESET && acq_cfg.rs_period == RS_PERIOD_AT_RESET, {
-          "o_acq_cfg after reset ", when});
+    check(
+        !acq_cfg.enable && acq_cfg.rs_shift == 4'd5 && acq_cfg.if_rate == '0 &&
+              acq_cfg.rs_rate == RS_RATE_AT_RESET && acq_cfg.rs_period == RS_PERIOD_AT_RESET,
+        {"o_acq_cfg after reset ", when});
     check(!acq_push && acq_push_job == '0, {"job push or staged job after reset ", when});
+    check(!lock_we && !lprof_we && !tmpl_we && xc_clear == '0, {
+          "lock, profile, template or history clear pulse after reset ", when});
+    check(lock_cfg == '0 && !lock_start && lprof == '0 && tmpl == '0 && lock_stall == '0, {
+          "lock settings, profile, template or LOCK_STALL after reset ", when});
+    check(xc_cfg == expected_xc_cfg(reset_regs()), $sformatf(
+          "o_xc_cfg after reset %s: %h, expected %h", when, xc_cfg, expected_xc_cfg(reset_regs())));
+    check(rec_cfg == expected_rec_cfg(reset_regs()), $sformatf(
+          "o_rec_cfg after reset %s: %h, expected %h", when, rec_cfg, expected_rec_cfg(reset_regs())
+          ));
   endtask
 
   // TESTS: READ AND WRITE ACCESS
@@ -1087,6 +1230,18 @@ module tb_host;
         16'h0C88,
         16'h0CBC,
         16'h0D00,
+        16'h0E18,
+        16'h0E1C,
+        16'h0E3C,
+        16'h0E68,
+        16'h0E7C,
+        16'h0E94,
+        16'h0E9C,
+        16'h0ECC,
+        16'h0EE0,
+        16'h0EFC,
+        16'h0FF0,
+        16'h0FFC,
         16'h1000,
         16'hFFFC
     };
@@ -1791,7 +1946,8 @@ module tb_host;
     reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 0), " ACQ_STATUS after ACQ_DONE");
     reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_BIT_ACQ_DONE), " IRQ_STATUS after ACQ_DONE");
     pulse_irq(IRQ_BIT_ACQ_FULL);
-    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 1), " ACQ_STATUS.FULL after the pulse");
+    reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 1),
+               " ACQ_STATUS.FULL after the pulse");
     reg_expect(REG_IRQ_STATUS, 32'(1 << IRQ_BIT_ACQ_DONE | 1 << IRQ_BIT_ACQ_FULL),
                " IRQ_STATUS after ACQ_FULL");
     reg_expect(REG_ACQ_STATUS, acq_status_word(acq_status_in, 1), " ACQ_STATUS.FULL sticky");
@@ -1860,10 +2016,367 @@ module tb_host;
       reg_write(REG_JOB_PUSH, 32'h1);
       repeat (2) @(posedge clk);
       check(acq_pushes == pushes_before + 1 && seen_job == want, $sformatf(
-            "back-to-back push %0d: %0d pushes, job %h, expected %h", k, acq_pushes - pushes_before,
-            seen_job, want));
+            "back-to-back push %0d: %0d pushes, job %h, expected %h",
+            k,
+            acq_pushes - pushes_before,
+            seen_job,
+            want
+            ));
     end
     foreach (staging[i]) reg_write(staging[i], 32'h0);
+  endtask
+
+  // TESTS: LOCK MONITOR AND RECOVERY REGISTERS
+  int lock_pulses = 0;
+  int lprof_pulses = 0;
+  int tmpl_pulses = 0;
+  int xc_clear_cycles = 0;
+  logic [CH_W-1:0] seen_lock_ch;
+  lock_cfg_t seen_lock_cfg;
+  logic seen_lock_start;
+  logic [LPROF_W-1:0] seen_lprof_idx;
+  lock_prof_t seen_lprof;
+  logic seen_tmpl_idx;
+  rec_tmpl_t seen_tmpl;
+  logic [1:0][XC_ENTRIES-1:0] seen_xc_clear;
+  xc_cfg_t xc_cfg_at_clear;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (lock_we) begin
+        lock_pulses++;
+        seen_lock_ch = lock_ch;
+        seen_lock_cfg = lock_cfg;
+        seen_lock_start = lock_start;
+      end
+      if (lprof_we) begin
+        lprof_pulses++;
+        seen_lprof_idx = lprof_idx;
+        seen_lprof = lprof;
+      end
+      if (tmpl_we) begin
+        tmpl_pulses++;
+        seen_tmpl_idx = tmpl_idx;
+        seen_tmpl = tmpl;
+      end
+      if (xc_clear != '0) begin
+        xc_clear_cycles++;
+        seen_xc_clear |= xc_clear;
+        xc_cfg_at_clear = xc_cfg;
+      end
+    end
+  end
+
+  // Register values after reset, as the register table gives them
+  typedef logic [31:0] reg_map_t[logic [15:0]];
+
+  function automatic reg_map_t reset_regs();
+    reg_map_t regs;
+    foreach (rw_regs[i]) regs[rw_regs[i].addr] = rw_regs[i].reset;
+    return regs;
+  endfunction
+
+  // The settings as the register table lays them out
+  function automatic lock_cfg_t staged_lock_cfg(logic [31:0] regs[logic [15:0]]);
+    lock_cfg_t cfg;
+    logic [31:0] word = regs[REG_LOCK_CFG];
+    cfg = '0;
+    cfg.rec_en = word[0];
+    cfg.boc = word[1];
+    cfg.xc_weak = word[2];
+    cfg.pilot = word[3];
+    cfg.profile = word[5:4];
+    cfg.tmpl = word[6];
+    cfg.bit_len = word[12:8];
+    cfg.partner = word[21:16];
+    cfg.partner_valid = word[22];
+    cfg.epoch_ratio = word[26:24];
+    cfg.code_ofs = regs[REG_LOCK_CODE_OFS];
+    return cfg;
+  endfunction
+
+  function automatic lock_prof_t staged_lprof(logic [31:0] regs[logic [15:0]]);
+    lock_prof_t prof_value;
+    prof_value = '0;
+    prof_value.nw_m = regs[REG_LPROF_CN0][4:0];
+    prof_value.nw_k = regs[REG_LPROF_CN0][15:8];
+    prof_value.cn0_bias = regs[REG_LPROF_CN0][23:16];
+    prof_value.pli_th = regs[REG_LPROF_CN0][31:24];
+    prof_value.out_w = regs[REG_LPROF_OUT][5:0];
+    prof_value.out_n = regs[REG_LPROF_OUT][11:8];
+    prof_value.nf_k = regs[REG_LPROF_OUT][15:12];
+    prof_value.out_th = regs[REG_LPROF_OUT][31:16];
+    prof_value.hold_max = regs[REG_LPROF_HOLD][7:0];
+    prof_value.bs_min = regs[REG_LPROF_HOLD][13:8];
+    prof_value.bs_gap = regs[REG_LPROF_HOLD][21:16];
+    prof_value.slip_th = regs[REG_LPROF_SLIP][15:0];
+    prof_value.sp_w = regs[REG_LPROF_SP][5:0];
+    prof_value.sp_n = regs[REG_LPROF_SP][13:8];
+    prof_value.slew = regs[REG_LPROF_SLEW];
+    return prof_value;
+  endfunction
+
+  function automatic rec_tmpl_t staged_tmpl(logic [31:0] regs[logic [15:0]]);
+    rec_tmpl_t value;
+    value = '0;
+    value.id = regs[REG_TMPL_SHAPE][7:0];
+    value.size_16k = regs[REG_TMPL_SHAPE][9];
+    value.k = regs[REG_TMPL_SHAPE][14:10];
+    value.nbins = regs[REG_TMPL_SHAPE][22:16];
+    value.excl = regs[REG_TMPL_SHAPE][28:24];
+    value.nbins_warm = regs[REG_TMPL_WARM][6:0];
+    value.prod_shift = regs[REG_TMPL_SCALE][3:0];
+    value.pwr_shift = regs[REG_TMPL_SCALE][12:8];
+    value.step = regs[REG_TMPL_STEP];
+    value.th_noise = regs[REG_TMPL_THRESH][15:0];
+    value.th_second = regs[REG_TMPL_THRESH][31:16];
+    value.code_rate = regs[REG_TMPL_CODE_RATE];
+    value.code_rate0 = regs[REG_TMPL_CODE_RATE0];
+    value.period0 = {regs[REG_TMPL_PERIOD0_HI][7:0], regs[REG_TMPL_PERIOD0_LO]};
+    value.per_aid = regs[REG_TMPL_PER_AID];
+    return value;
+  endfunction
+
+  function automatic xc_cfg_t expected_xc_cfg(logic [31:0] regs[logic [15:0]]);
+    xc_cfg_t cfg;
+    cfg = '0;
+    cfg.len = regs[REG_XC_CTRL][5:0];
+    cfg.hi = regs[REG_XC_CTRL][13:8];
+    cfg.lo = regs[REG_XC_CTRL][21:16];
+    cfg.windows = regs[REG_XC_CTRL][31:24];
+    cfg.gap = regs[REG_XC_GAP][7:0];
+    cfg.tol = regs[REG_XC_TOL];
+    cfg.modulus = regs[REG_XC_MOD];
+    cfg.inverse = regs[REG_XC_INV];
+    cfg.bit_samples = regs[REG_XC_BIT];
+    for (int band = 0; band < 2; band++) begin
+      for (int entry = 0; entry < 8; entry++) begin
+        logic [7:0] entry_byte;
+        entry_byte = regs[REG_XC_TABLE+16'(8*band+4*(entry/4))][8*(entry%4)+:8];
+        cfg.entries[band][entry].ch = entry_byte[5:0];
+        cfg.entries[band][entry].valid = entry_byte[7];
+      end
+    end
+    return cfg;
+  endfunction
+
+  function automatic rec_cfg_t expected_rec_cfg(logic [31:0] regs[logic [15:0]]);
+    rec_cfg_t cfg;
+    cfg = '0;
+    cfg.enable = regs[REG_REC_CTRL][0];
+    cfg.max_narrow = regs[REG_REC_CTRL][7:4];
+    cfg.max_warm = regs[REG_REC_CTRL][11:8];
+    cfg.l5_if = regs[REG_REC_L5_IF];
+    cfg.l5_code_rate0 = regs[REG_REC_L5_CODE_RATE0];
+    cfg.l5_period0 = {regs[REG_REC_L5_PERIOD0_HI][7:0], regs[REG_REC_L5_PERIOD0_LO]};
+    cfg.l5_per_aid = regs[REG_REC_L5_PER_AID];
+    return cfg;
+  endfunction
+
+  function automatic logic [31:0] lock_state_word(lock_entry_t entry);
+    return {entry.flags, entry.cn0, 7'h00, entry.cn0_valid, entry.tag};
+  endfunction
+
+  task automatic test_lock_registers();
+    logic [31:0] regs[logic [15:0]];
+    logic [31:0] value;
+    logic [31:0] data;
+    logic [3:0] strb;
+    logic [1:0][XC_ENTRIES-1:0] want_clear;
+    int count_before;
+    int commands_before;
+    int ch;
+    int index;
+    int wstatus;
+    int rstatus;
+    foreach (rw_regs[i]) reg_read(rw_regs[i].addr, regs[rw_regs[i].addr]);
+
+    // LOCK reaches the lock monitor with the staged settings, not the
+    // arbiter, and does not wait for the arbiter.
+    for (int k = 0; k < 12; k++) begin
+      ch = (k == 0) ? 59 : $urandom_range(NUM_CHANNELS - 1, 0);
+      stage_random(REG_LOCK_CFG, regs);
+      stage_random(REG_LOCK_CODE_OFS, regs);
+      count_before = lock_pulses;
+      commands_before = commands_seen;
+      host_ready <= 1'(k % 2);
+      reg_write(REG_CMD, {21'h0, 3'(CMD_LOCK), 2'b00, 6'(ch)});
+      repeat (3) @(posedge clk);
+      check(lock_pulses == count_before + 1, $sformatf(
+            "%0d LOCK pulses for one LOCK command", lock_pulses - count_before));
+      check(seen_lock_ch == CH_W'(ch) && seen_lock_cfg == staged_lock_cfg(regs
+            ) && seen_lock_start == regs[REG_LOCK_CFG][7], $sformatf(
+            "LOCK to channel %0d: channel %0d settings %h start %0b, expected %h start %0b",
+            ch,
+            seen_lock_ch,
+            seen_lock_cfg,
+            seen_lock_start,
+            staged_lock_cfg(
+                regs
+            ),
+            regs[REG_LOCK_CFG][7]
+            ));
+      check(commands_seen == commands_before && !host_valid, "LOCK issued an engine command");
+      reg_expect(REG_CMD_STATUS, 32'h0, " CMD_STATUS after LOCK");
+      host_ready <= 1'b1;
+    end
+    count_before = lock_pulses;
+    reg_write(REG_CMD, {21'h0, 3'(CMD_LOCK), 2'b00, 6'd60});
+    reg_write(REG_CMD, {21'h0, 3'(CMD_LOCK), 2'b00, 6'd63});
+    reg_write(REG_CMD, {21'h0, 3'(CMD_LOOP), 2'b00, 6'd5});
+    reg_write(REG_CMD, {21'h0, 3'(CMD_NOP), 2'b00, 6'd5});
+    repeat (3) @(posedge clk);
+    check(lock_pulses == count_before, "LOCK pulse for a channel above 59 or another opcode");
+
+    // LPROF_CMD copies the six profile staging registers.
+    for (int k = 0; k < 8; k++) begin
+      index = (k < NUM_LOCK_PROFILES) ? k : $urandom_range(NUM_LOCK_PROFILES - 1, 0);
+      for (int i = 0; i < NUM_LPROF_REGS; i++) stage_random(REG_LPROF_CN0 + 16'(4 * i), regs);
+      count_before = lprof_pulses;
+      reg_write(REG_LPROF_CMD, {$urandom_range(32'h3FFF_FFFF, 0), 2'(index)});
+      repeat (3) @(posedge clk);
+      check(lprof_pulses == count_before + 1, $sformatf(
+            "%0d lock profile writes for one LPROF_CMD", lprof_pulses - count_before));
+      check(seen_lprof_idx == LPROF_W'(index) && seen_lprof == staged_lprof(regs), $sformatf(
+            "LPROF_CMD %0d: profile %0d values %h, expected %h",
+            index,
+            seen_lprof_idx,
+            seen_lprof,
+            staged_lprof(
+                regs
+            )
+            ));
+      reg_expect(REG_LPROF_CMD, 32'h0, " LPROF_CMD reads as zero");
+    end
+
+    // TMPL_CMD copies the template staging registers.
+    for (int k = 0; k < 6; k++) begin
+      index = (k < NUM_TEMPLATES) ? k : $urandom_range(NUM_TEMPLATES - 1, 0);
+      for (int i = 0; i < NUM_TMPL_REGS; i++) stage_random(REG_TMPL_SHAPE + 16'(4 * i), regs);
+      count_before = tmpl_pulses;
+      reg_write(REG_TMPL_CMD, {$urandom_range(32'h7FFF_FFFF, 0), 1'(index)});
+      repeat (3) @(posedge clk);
+      check(tmpl_pulses == count_before + 1, $sformatf(
+            "%0d template writes for one TMPL_CMD", tmpl_pulses - count_before));
+      check(seen_tmpl_idx == 1'(index) && seen_tmpl == staged_tmpl(regs), $sformatf(
+            "TMPL_CMD %0d: template %0d values %h, expected %h",
+            index,
+            seen_tmpl_idx,
+            seen_tmpl,
+            staged_tmpl(
+                regs
+            )
+            ));
+      reg_expect(REG_TMPL_CMD, 32'h0, " TMPL_CMD reads as zero");
+    end
+
+    // Settings held in the registers
+    for (int k = 0; k < 4; k++) begin
+      stage_random(REG_REC_CTRL, regs);
+      for (int i = 0; i < 5; i++) stage_random(REG_REC_L5_IF + 16'(4 * i), regs);
+      stage_random(REG_LOCK_STALL, regs);
+      for (int i = 0; i < 6; i++) stage_random(REG_XC_CTRL + 16'(4 * i), regs);
+      check(rec_cfg == expected_rec_cfg(regs), $sformatf(
+            "o_rec_cfg %h, expected %h", rec_cfg, expected_rec_cfg(regs)));
+      check(lock_stall == regs[REG_LOCK_STALL], "o_lock_stall");
+      check(xc_cfg == expected_xc_cfg(regs), $sformatf(
+            "o_xc_cfg %h, expected %h", xc_cfg, expected_xc_cfg(regs)));
+    end
+
+    // A table write restarts the histories of the entries in the bytes it
+    // writes, and only those, together with the new entries.
+    for (int k = 0; k < 16; k++) begin
+      int word = k % 4;
+      logic [15:0] addr = REG_XC_TABLE + 16'(4 * word);
+      strb = (k < 4) ? 4'hF : 4'($urandom_range(15, 1));
+      value = $urandom;
+      want_clear = '0;
+      for (int b = 0; b < 4; b++) want_clear[word/2][4*(word%2)+b] = strb[b];
+      seen_xc_clear = '0;
+      count_before  = xc_clear_cycles;
+      reg_write(addr, value, strb);
+      regs[addr] = merge_strobes(regs[addr], value, strb) & 32'hBFBF_BFBF;
+      repeat (3) @(posedge clk);
+      check(xc_clear_cycles == count_before + 1 && seen_xc_clear == want_clear, $sformatf(
+            "XC_TABLE word %0d strobes %b: %0d clear cycles, entries %b, expected %b",
+            word,
+            strb,
+            xc_clear_cycles - count_before,
+            seen_xc_clear,
+            want_clear
+            ));
+      check(xc_cfg_at_clear.entries == expected_xc_cfg(regs).entries, $sformatf(
+            "XC_TABLE word %0d: entries at the clear %h, expected %h",
+            word,
+            xc_cfg_at_clear.entries,
+            expected_xc_cfg(
+                regs
+            ).entries
+            ));
+    end
+    count_before = xc_clear_cycles;
+    reg_write(REG_XC_CTRL, regs[REG_XC_CTRL]);
+    reg_write(REG_XC_TABLE, 32'hFFFF_FFFF, 4'h0);
+    repeat (3) @(posedge clk);
+    check(xc_clear_cycles == count_before, "history clear without a strobed table byte");
+
+    // Read-only registers follow their inputs, and writes do not reach them.
+    for (int k = 0; k < 6; k++) begin
+      lock_drop_in <= (k == 5) ? '1 : $urandom;
+      rec_ev_drop_in <= (k == 5) ? '1 : $urandom;
+      rec_req_in <= (k == 4) ? '1 : {28'($urandom), 32'($urandom)};
+      rec_wait_in <= (k == 4) ? '1 : {28'($urandom), 32'($urandom)};
+      for (int i = 0; i < NUM_CHANNELS; i++) lock_in[i] <= (k == 4) ? '1 : 25'($urandom);
+      @(posedge clk);
+      reg_expect(REG_LOCK_DROP, lock_drop_in, " LOCK_DROP");
+      reg_expect(REG_REC_EVENT_DROP, rec_ev_drop_in, " REC_EVENT_DROP");
+      reg_expect(REG_REC_REQ_LO, rec_req_in[31:0], " REC_REQ_LO");
+      reg_expect(REG_REC_REQ_HI, {4'h0, rec_req_in[59:32]}, " REC_REQ_HI");
+      reg_expect(REG_REC_WAIT_LO, rec_wait_in[31:0], " REC_WAIT_LO");
+      reg_expect(REG_REC_WAIT_HI, {4'h0, rec_wait_in[59:32]}, " REC_WAIT_HI");
+      for (int i = 0; i < 12; i++) begin
+        ch = (i < 2) ? i * 59 : $urandom_range(NUM_CHANNELS - 1, 0);
+        reg_expect(REG_LOCK_STATE + 16'(4 * ch), lock_state_word(lock_in[ch]), $sformatf(
+                   " LOCK_STATE %0d", ch));
+      end
+    end
+    reg_write(REG_LOCK_DROP, ~lock_drop_in);
+    reg_write(REG_REC_EVENT_DROP, ~rec_ev_drop_in);
+    reg_write(REG_REC_REQ_LO, 32'h0);
+    reg_write(REG_REC_WAIT_HI, 32'h0);
+    reg_write(REG_LOCK_STATE + 16'h4, ~lock_state_word(lock_in[1]));
+    reg_expect(REG_LOCK_DROP, lock_drop_in, " LOCK_DROP after a write");
+    reg_expect(REG_REC_EVENT_DROP, rec_ev_drop_in, " REC_EVENT_DROP after a write");
+    reg_expect(REG_REC_REQ_LO, rec_req_in[31:0], " REC_REQ_LO after a write");
+    reg_expect(REG_REC_WAIT_HI, {4'h0, rec_wait_in[59:32]}, " REC_WAIT_HI after a write");
+    reg_expect(REG_LOCK_STATE + 16'h4, lock_state_word(lock_in[1]), " LOCK_STATE 1 after a write");
+    reg_expect(REG_LOCK_STATE | 16'h3, lock_state_word(lock_in[0]), " LOCK_STATE 0 with bits 1:0");
+
+    // Same-cycle read and write of one address: the read sees the write.
+    for (int k = 0; k < 4; k++) begin
+      logic [15:0] addr = (k % 2 == 0) ? REG_LOCK_CODE_OFS : REG_XC_TABLE + 16'hC;
+      logic [31:0] mask = (k % 2 == 0) ? 32'hFFFF_FFFF : 32'hBFBF_BFBF;
+      value = $urandom;
+      @(posedge clk);
+      fork
+        u_host.write(addr, value, wstatus, 4'hF, 1'b1);
+        u_host.read(addr, data, rstatus, 1'b1);
+      join
+      check(wstatus == RESP_OKAY && rstatus == RESP_OKAY, "same-cycle read and write responses");
+      check(data == (value & mask), $sformatf(
+            "same-cycle read of %h: %h, expected the written %h", addr, data, value & mask));
+      regs[addr] = value & mask;
+    end
+
+    // Back to reset values for the later tests
+    lock_drop_in <= '0;
+    rec_ev_drop_in <= '0;
+    rec_req_in <= '0;
+    rec_wait_in <= '0;
+    lock_in <= '0;
+    foreach (rw_regs[i])
+      if (rw_regs[i].addr >= REG_REC_CTRL && rw_regs[i].addr < REG_LOCK_STATE)
+        reg_write(rw_regs[i].addr, rw_regs[i].reset);
   endtask
 
   // TESTS: CODE RAM WRITES
@@ -2049,8 +2562,8 @@ module tb_host;
   function automatic rec_t meas_expected(meas_rec_t src);
     rec_t rec;
     rec.unit_count = int'(src.hdr.len_units);
-    rec.words[0] = header(8'(src.hdr.rtype), src.hdr.len_units, src.hdr.ch, src.hdr.tag,
-                          src.hdr.info);
+    rec.words[0] =
+        header(8'(src.hdr.rtype), src.hdr.len_units, src.hdr.ch, src.hdr.tag, src.hdr.info);
     for (int w = 1; w < 8; w++) rec.words[w] = (w < 4 * rec.unit_count) ? src.body[w] : 64'h0;
     return rec;
   endfunction
@@ -2060,7 +2573,7 @@ module tb_host;
   function automatic int queue_meas_set(logic [15:0] set_num, int channels);
     logic [NUM_CHANNELS-1:0] running = '0;
     int unit_total = MEAS_HDR_REC_UNITS;
-    while ($countones(running) < channels) running[$urandom_range(NUM_CHANNELS - 1, 0)] = 1'b1;
+    while ($countones(running) < channels) running[$urandom_range(NUM_CHANNELS-1, 0)] = 1'b1;
     meas_queue.push_back(meas_header_rec(set_num, running));
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       if (running[ch]) begin
@@ -2141,7 +2654,7 @@ module tb_host;
     // which the third set's header then takes.
     reg_read(REG_REC_DROP, drops_before);
     first_order = presented;
-    free_units = int'(ring_size() / 32) - 1;
+    free_units  = int'(ring_size() / 32) - 1;
     void'(queue_meas_set(16'h0010, 4));
     void'(queue_meas_set(16'h0011, 4));
     void'(queue_meas_set(16'h0012, 4));
@@ -2163,8 +2676,11 @@ module tb_host;
     foreach (kept[i])
       if (i < seqs.size())
         check(seqs[i] == (kept[i] & 16'hFFFF), $sformatf(
-              "full ring record %0d: sequence number %0d, expected %0d", i, seqs[i],
-              kept[i] & 16'hFFFF));
+              "full ring record %0d: sequence number %0d, expected %0d",
+              i,
+              seqs[i],
+              kept[i] & 16'hFFFF
+              ));
     reg_read(REG_REC_DROP, drops_after);
     check(drops_after - drops_before == dropped, $sformatf(
           "REC_DROP grew by %0d, %0d records did not fit", drops_after - drops_before, dropped));
@@ -2198,14 +2714,20 @@ module tb_host;
           "%0d records in the ring, %0d expected", seqs.size(), 2 * per_source));
     foreach (seqs[i]) begin
       check(seqs[i] == ((first_seq + i) & 16'hFFFF), $sformatf(
-            "record %0d of the mix: sequence number %0d, expected %0d", i, seqs[i],
-            (first_seq + i) & 16'hFFFF));
+            "record %0d of the mix: sequence number %0d, expected %0d",
+            i,
+            seqs[i],
+            (first_seq + i) & 16'hFFFF
+            ));
       if (i > 0) begin
         bit meas_now = types[i] != int'(REC_CORR);
         bit meas_before = types[i-1] != int'(REC_CORR);
         check(meas_now != meas_before, $sformatf(
-              "records %0d and %0d of the mix are both %s records", i - 1, i,
-              meas_now ? "measurement" : "correlator"));
+              "records %0d and %0d of the mix are both %s records",
+              i - 1,
+              i,
+              meas_now ? "measurement" : "correlator"
+              ));
         if (meas_now != meas_before) alternations++;
       end
     end
@@ -2226,7 +2748,8 @@ module tb_host;
     end else begin
       if (acq_src_pop) begin
         check(acq_src_valid, "o_acq_pop without a valid acquisition record");
-        if (acq_src_valid && acq_queue.size() > 0) present(SRC_ACQ, acq_expected(acq_queue.pop_front()));
+        if (acq_src_valid && acq_queue.size() > 0)
+          present(SRC_ACQ, acq_expected(acq_queue.pop_front()));
       end
       acq_src_valid <= acq_queue.size() > 0;
       if (acq_queue.size() > 0) acq_src_rec <= acq_queue[0];
@@ -2251,7 +2774,7 @@ module tb_host;
   function automatic rec_t acq_expected(acq_rec_t src);
     rec_t rec;
     rec.unit_count = 2;
-    rec.words[0] = header(TYPE_ACQ, 8'd2, src.hdr.ch, src.hdr.tag, src.hdr.info);
+    rec.words[0]   = header(TYPE_ACQ, 8'd2, src.hdr.ch, src.hdr.tag, src.hdr.info);
     for (int w = 1; w < 8; w++) rec.words[w] = src.body[w];
     return rec;
   endfunction
@@ -2304,16 +2827,22 @@ module tb_host;
     wait_acq_taken();
     wait_idle();
     scan_ring(seqs, types);
-    check(seqs.size() == kept, $sformatf("%0d records in the full ring, %0d expected", seqs.size(),
-                                         kept));
+    check(seqs.size() == kept, $sformatf(
+          "%0d records in the full ring, %0d expected", seqs.size(), kept));
     foreach (seqs[i])
-    check(seqs[i] == ((first_order + i) & 16'hFFFF) && types[i] == int'(TYPE_ACQ), $sformatf(
-          "full ring record %0d: type %h sequence number %0d, expected %0d", i, types[i], seqs[i],
-          (first_order + i) & 16'hFFFF));
+      check(seqs[i] == ((first_order + i) & 16'hFFFF) && types[i] == int'(TYPE_ACQ), $sformatf(
+            "full ring record %0d: type %h sequence number %0d, expected %0d",
+            i,
+            types[i],
+            seqs[i],
+            (first_order + i) & 16'hFFFF
+            ));
     reg_read(REG_REC_DROP, drops_after);
     check(drops_after - drops_before == dropped, $sformatf(
-          "REC_DROP grew by %0d, %0d acquisition records did not fit", drops_after - drops_before,
-          dropped));
+          "REC_DROP grew by %0d, %0d acquisition records did not fit",
+          drops_after - drops_before,
+          dropped
+          ));
     reg_read(REG_IRQ_STATUS, data);
     check(data[IRQ_REC_DROP], $sformatf("REC_DROP status after a full ring (%h)", data));
     reg_write(REG_IRQ_STATUS, IRQ_ALL);
@@ -2324,8 +2853,11 @@ module tb_host;
     wait_idle();
     scan_ring(seqs, types);
     check(seqs.size() == 1 && seqs[0] == ((first_order + kept + dropped) & 16'hFFFF), $sformatf(
-          "record after %0d drops: sequence number %0d, expected %0d", dropped,
-          seqs.size() > 0 ? seqs[0] : -1, (first_order + kept + dropped) & 16'hFFFF));
+          "record after %0d drops: sequence number %0d, expected %0d",
+          dropped,
+          seqs.size() > 0 ? seqs[0] : -1,
+          (first_order + kept + dropped) & 16'hFFFF
+          ));
     drain_ring();
     serial_mode = 0;
     account("acquisition records");
@@ -2353,15 +2885,22 @@ module tb_host;
           "%0d records in the ring, %0d expected", seqs.size(), 3 * per_source));
     foreach (seqs[i]) begin
       check(seqs[i] == ((first_seq + i) & 16'hFFFF), $sformatf(
-            "record %0d of the mix: sequence number %0d, expected %0d", i, seqs[i],
-            (first_seq + i) & 16'hFFFF));
+            "record %0d of the mix: sequence number %0d, expected %0d",
+            i,
+            seqs[i],
+            (first_seq + i) & 16'hFFFF
+            ));
       if (i > 0) begin
         int current = source_of_type(types[i]);
         int previous = source_of_type(types[i-1]);
         int next_source = (previous == SRC_DUMP) ? SRC_MEAS : ((previous == SRC_MEAS) ? SRC_ACQ : SRC_DUMP);
         check(current == next_source, $sformatf(
-              "record %0d of the mix is of source %0d after source %0d, expected %0d", i, current,
-              previous, next_source));
+              "record %0d of the mix is of source %0d after source %0d, expected %0d",
+              i,
+              current,
+              previous,
+              next_source
+              ));
         if (current == next_source) rotations++;
       end
     end
@@ -2669,6 +3208,7 @@ module tb_host;
     test_commands();
     test_code_ram();
     test_acq_registers();
+    test_lock_registers();
 
     // Record writer, 512-byte ring at a base with high address bits set
     u_mem.aw_ready_pct = 80;

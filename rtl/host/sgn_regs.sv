@@ -2,6 +2,7 @@
 module sgn_regs
   import sgn_pkg::*;
   import sgn_acq_pkg::*;
+  import sgn_lock_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -70,6 +71,29 @@ module sgn_regs
     input  acq_status_t i_acq_status,
     input  acq_rec_t    i_acq_last_rec,
 
+    // LOCK MONITOR
+    output logic                                           o_lock_we,
+    output logic        [        CH_W-1:0]                 o_lock_ch,
+    output lock_cfg_t                                      o_lock_cfg,
+    output logic                                           o_lock_start,
+    output logic                                           o_lprof_we,
+    output logic        [     LPROF_W-1:0]                 o_lprof_idx,
+    output lock_prof_t                                     o_lprof,
+    output xc_cfg_t                                        o_xc_cfg,
+    output logic        [             1:0][XC_ENTRIES-1:0] o_xc_clear,
+    output logic        [            31:0]                 o_lock_stall,
+    input  lock_entry_t [NUM_CHANNELS-1:0]                 i_lock,
+    input  logic        [            31:0]                 i_lock_drop,
+
+    // RECOVERY SEQUENCER
+    output rec_cfg_t                     o_rec_cfg,
+    output logic                         o_tmpl_we,
+    output logic                         o_tmpl_idx,
+    output rec_tmpl_t                    o_tmpl,
+    input  logic      [            31:0] i_rec_ev_drop,
+    input  logic      [NUM_CHANNELS-1:0] i_rec_req_map,
+    input  logic      [NUM_CHANNELS-1:0] i_rec_wait_map,
+
     // CONFIGURATION
     output fe_cfg_t  o_fe_cfg,
     output dma_cfg_t o_dma_cfg,
@@ -87,7 +111,8 @@ module sgn_regs
 
     // INTERRUPTS
     input  logic [IRQ_W-1:0] i_irq_set,
-    output logic             o_irq
+    output logic             o_irq,
+    output logic             o_stalled  // STATUS.STALLED
 );
 
   // INTERNAL ACCESS
@@ -103,6 +128,8 @@ module sgn_regs
   logic [  AXIL_AW-1:0] rd_addr;
   logic [  AXIL_DW-1:0] rd_value;
   logic [  AXIL_DW-1:0] file_rd_value;
+  logic [  AXIL_DW-1:0] status_rd_value;
+  logic [  AXIL_DW-1:0] lock_rd_value;
 
   // AXI4-LITE FRONT END
   sgn_regs_axil u_axil (
@@ -189,7 +216,7 @@ module sgn_regs
       .i_rd_sample       (rd_sample),
       .i_rd_addr         (rd_addr),
       .i_file_rd_value   (file_rd_value),
-      .o_rd_value        (rd_value),
+      .o_rd_value        (status_rd_value),
       .i_ch_state        (i_ch_state),
       .i_sample_idx      (i_sample_idx),
       .i_gap_count       (i_gap_count),
@@ -204,7 +231,43 @@ module sgn_regs
       .i_acq_status      (i_acq_status),
       .i_acq_last_rec    (i_acq_last_rec),
       .i_irq_set         (i_irq_set),
-      .o_irq             (o_irq)
+      .o_irq             (o_irq),
+      .o_stalled         (o_stalled)
   );
+
+  // LOCK MONITOR AND RECOVERY REGISTERS
+  sgn_regs_lock u_lock (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wr_valid    (wr_valid),
+      .i_wr_addr     (wr_addr),
+      .i_wr_data     (wr_data),
+      .i_wr_strb     (wr_strb),
+      .i_rd_sample   (rd_sample),
+      .i_rd_addr     (rd_addr),
+      .o_rd_value    (lock_rd_value),
+      .o_lock_we     (o_lock_we),
+      .o_lock_ch     (o_lock_ch),
+      .o_lock_cfg    (o_lock_cfg),
+      .o_lock_start  (o_lock_start),
+      .o_lprof_we    (o_lprof_we),
+      .o_lprof_idx   (o_lprof_idx),
+      .o_lprof       (o_lprof),
+      .o_xc_cfg      (o_xc_cfg),
+      .o_xc_clear    (o_xc_clear),
+      .o_lock_stall  (o_lock_stall),
+      .i_lock        (i_lock),
+      .i_lock_drop   (i_lock_drop),
+      .o_rec_cfg     (o_rec_cfg),
+      .o_tmpl_we     (o_tmpl_we),
+      .o_tmpl_idx    (o_tmpl_idx),
+      .o_tmpl        (o_tmpl),
+      .i_rec_ev_drop (i_rec_ev_drop),
+      .i_rec_req_map (i_rec_req_map),
+      .i_rec_wait_map(i_rec_wait_map)
+  );
+
+  // Each part reads zero outside its own addresses, so the parts merge by OR.
+  assign rd_value = status_rd_value | lock_rd_value;
 
 endmodule

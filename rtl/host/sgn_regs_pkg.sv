@@ -2,6 +2,7 @@
 package sgn_regs_pkg;
   import sgn_pkg::*;
   import sgn_acq_pkg::*;
+  import sgn_lock_pkg::*;
 
   // ADDRESS MAP
   localparam logic [AXIL_AW-1:0] ADDR_ID = 16'h0000;
@@ -125,6 +126,50 @@ package sgn_regs_pkg;
   localparam logic [AXIL_AW-1:0] ADDR_JOB_PER_AID = 16'h0C80;
   localparam logic [AXIL_AW-1:0] ADDR_JOB_PUSH = 16'h0C84;
   localparam logic [AXIL_AW-1:0] ADDR_ACQ_RESULT0 = 16'h0CC0;
+  localparam logic [AXIL_AW-1:0] ADDR_REC_CTRL = 16'h0E00;
+  localparam logic [AXIL_AW-1:0] ADDR_LOCK_STALL = 16'h0E04;
+  localparam logic [AXIL_AW-1:0] ADDR_LOCK_DROP = 16'h0E08;
+  localparam logic [AXIL_AW-1:0] ADDR_REC_EVENT_DROP = 16'h0E0C;
+  localparam logic [AXIL_AW-1:0] ADDR_LOCK_CFG = 16'h0E10;
+  localparam logic [AXIL_AW-1:0] ADDR_LOCK_CODE_OFS = 16'h0E14;
+  localparam logic [AXIL_AW-1:0] ADDR_LPROF_CN0 = 16'h0E20;
+  localparam logic [AXIL_AW-1:0] ADDR_LPROF_OUT = 16'h0E24;
+  localparam logic [AXIL_AW-1:0] ADDR_LPROF_HOLD = 16'h0E28;
+  localparam logic [AXIL_AW-1:0] ADDR_LPROF_SLIP = 16'h0E2C;
+  localparam logic [AXIL_AW-1:0] ADDR_LPROF_SP = 16'h0E30;
+  localparam logic [AXIL_AW-1:0] ADDR_LPROF_SLEW = 16'h0E34;
+  localparam logic [AXIL_AW-1:0] ADDR_LPROF_CMD = 16'h0E38;
+  localparam logic [AXIL_AW-1:0] ADDR_XC_CTRL = 16'h0E40;
+  localparam logic [AXIL_AW-1:0] ADDR_XC_GAP = 16'h0E44;
+  localparam logic [AXIL_AW-1:0] ADDR_XC_TOL = 16'h0E48;
+  localparam logic [AXIL_AW-1:0] ADDR_XC_MOD = 16'h0E4C;
+  localparam logic [AXIL_AW-1:0] ADDR_XC_INV = 16'h0E50;
+  localparam logic [AXIL_AW-1:0] ADDR_XC_BIT = 16'h0E54;
+  localparam logic [AXIL_AW-1:0] ADDR_XC_TABLE_L1_A = 16'h0E58;
+  localparam logic [AXIL_AW-1:0] ADDR_XC_TABLE_L1_B = 16'h0E5C;
+  localparam logic [AXIL_AW-1:0] ADDR_XC_TABLE_L5_A = 16'h0E60;
+  localparam logic [AXIL_AW-1:0] ADDR_XC_TABLE_L5_B = 16'h0E64;
+  localparam logic [AXIL_AW-1:0] ADDR_REC_L5_IF = 16'h0E80;
+  localparam logic [AXIL_AW-1:0] ADDR_REC_L5_CODE_RATE0 = 16'h0E84;
+  localparam logic [AXIL_AW-1:0] ADDR_REC_L5_PERIOD0_LO = 16'h0E88;
+  localparam logic [AXIL_AW-1:0] ADDR_REC_L5_PERIOD0_HI = 16'h0E8C;
+  localparam logic [AXIL_AW-1:0] ADDR_REC_L5_PER_AID = 16'h0E90;
+  localparam logic [AXIL_AW-1:0] ADDR_TMPL_SHAPE = 16'h0EA0;
+  localparam logic [AXIL_AW-1:0] ADDR_TMPL_WARM = 16'h0EA4;
+  localparam logic [AXIL_AW-1:0] ADDR_TMPL_SCALE = 16'h0EA8;
+  localparam logic [AXIL_AW-1:0] ADDR_TMPL_STEP = 16'h0EAC;
+  localparam logic [AXIL_AW-1:0] ADDR_TMPL_THRESH = 16'h0EB0;
+  localparam logic [AXIL_AW-1:0] ADDR_TMPL_CODE_RATE = 16'h0EB4;
+  localparam logic [AXIL_AW-1:0] ADDR_TMPL_CODE_RATE0 = 16'h0EB8;
+  localparam logic [AXIL_AW-1:0] ADDR_TMPL_PERIOD0_LO = 16'h0EBC;
+  localparam logic [AXIL_AW-1:0] ADDR_TMPL_PERIOD0_HI = 16'h0EC0;
+  localparam logic [AXIL_AW-1:0] ADDR_TMPL_PER_AID = 16'h0EC4;
+  localparam logic [AXIL_AW-1:0] ADDR_TMPL_CMD = 16'h0EC8;
+  localparam logic [AXIL_AW-1:0] ADDR_REC_REQ_LO = 16'h0ED0;
+  localparam logic [AXIL_AW-1:0] ADDR_REC_REQ_HI = 16'h0ED4;
+  localparam logic [AXIL_AW-1:0] ADDR_REC_WAIT_LO = 16'h0ED8;
+  localparam logic [AXIL_AW-1:0] ADDR_REC_WAIT_HI = 16'h0EDC;
+  localparam logic [AXIL_AW-1:0] ADDR_LOCK_STATE = 16'h0F00;
 
   localparam logic [AXIL_AW-1:0] WORD_ADDR_MASK = 16'hFFFC;
   localparam logic [AXIL_DW-1:0] ID_VALUE = 32'h5347_4E31;
@@ -138,6 +183,9 @@ package sgn_regs_pkg;
   localparam int ACQ_RESULT_REGS = 2 * ACQ_REC_UNITS * REC_UNIT_BEATS;
   localparam int ACQ_RESULT_IDX_W = $clog2(ACQ_RESULT_REGS);
   localparam logic [AXIL_AW-1:0] ACQ_RESULT_END = ADDR_ACQ_RESULT0 + AXIL_AW'(4 * ACQ_RESULT_REGS);
+
+  // Register-array entries of the lock monitor sit at ADDR_LOCK_STATE + 4 * channel.
+  localparam logic [AXIL_AW-1:0] LOCK_STATE_END = ADDR_LOCK_STATE + AXIL_AW'(4 * NUM_CHANNELS);
 
   // PLAIN READ-WRITE REGISTERS
   localparam int RW_STALL_LIMIT = 0;
@@ -367,6 +415,133 @@ package sgn_regs_pkg;
     endcase
   endfunction
 
+  // LOCK AND RECOVERY READ-WRITE REGISTERS
+  localparam int LOCK_RW_REC_CTRL = 0;
+  localparam int LOCK_RW_LOCK_STALL = 1;
+  localparam int LOCK_RW_LOCK_CFG = 2;
+  localparam int LOCK_RW_LOCK_CODE_OFS = 3;
+  localparam int LOCK_RW_LPROF_CN0 = 4;
+  localparam int LOCK_RW_LPROF_OUT = 5;
+  localparam int LOCK_RW_LPROF_HOLD = 6;
+  localparam int LOCK_RW_LPROF_SLIP = 7;
+  localparam int LOCK_RW_LPROF_SP = 8;
+  localparam int LOCK_RW_LPROF_SLEW = 9;
+  localparam int LOCK_RW_XC_CTRL = 10;
+  localparam int LOCK_RW_XC_GAP = 11;
+  localparam int LOCK_RW_XC_TOL = 12;
+  localparam int LOCK_RW_XC_MOD = 13;
+  localparam int LOCK_RW_XC_INV = 14;
+  localparam int LOCK_RW_XC_BIT = 15;
+  localparam int LOCK_RW_XC_TABLE = 16;  // L1_A, L1_B, L5_A, L5_B in turn
+  localparam int LOCK_RW_REC_L5_IF = 20;
+  localparam int LOCK_RW_REC_L5_CODE_RATE0 = 21;
+  localparam int LOCK_RW_REC_L5_PERIOD0_LO = 22;
+  localparam int LOCK_RW_REC_L5_PERIOD0_HI = 23;
+  localparam int LOCK_RW_REC_L5_PER_AID = 24;
+  localparam int LOCK_RW_TMPL_SHAPE = 25;
+  localparam int LOCK_RW_TMPL_WARM = 26;
+  localparam int LOCK_RW_TMPL_SCALE = 27;
+  localparam int LOCK_RW_TMPL_STEP = 28;
+  localparam int LOCK_RW_TMPL_THRESH = 29;
+  localparam int LOCK_RW_TMPL_CODE_RATE = 30;
+  localparam int LOCK_RW_TMPL_CODE_RATE0 = 31;
+  localparam int LOCK_RW_TMPL_PERIOD0_LO = 32;
+  localparam int LOCK_RW_TMPL_PERIOD0_HI = 33;
+  localparam int LOCK_RW_TMPL_PER_AID = 34;
+  localparam int NUM_LOCK_RW = 35;
+
+  localparam logic [AXIL_AW-1:0] LOCK_RW_ADDR[NUM_LOCK_RW] = '{
+      ADDR_REC_CTRL,
+      ADDR_LOCK_STALL,
+      ADDR_LOCK_CFG,
+      ADDR_LOCK_CODE_OFS,
+      ADDR_LPROF_CN0,
+      ADDR_LPROF_OUT,
+      ADDR_LPROF_HOLD,
+      ADDR_LPROF_SLIP,
+      ADDR_LPROF_SP,
+      ADDR_LPROF_SLEW,
+      ADDR_XC_CTRL,
+      ADDR_XC_GAP,
+      ADDR_XC_TOL,
+      ADDR_XC_MOD,
+      ADDR_XC_INV,
+      ADDR_XC_BIT,
+      ADDR_XC_TABLE_L1_A,
+      ADDR_XC_TABLE_L1_B,
+      ADDR_XC_TABLE_L5_A,
+      ADDR_XC_TABLE_L5_B,
+      ADDR_REC_L5_IF,
+      ADDR_REC_L5_CODE_RATE0,
+      ADDR_REC_L5_PERIOD0_LO,
+      ADDR_REC_L5_PERIOD0_HI,
+      ADDR_REC_L5_PER_AID,
+      ADDR_TMPL_SHAPE,
+      ADDR_TMPL_WARM,
+      ADDR_TMPL_SCALE,
+      ADDR_TMPL_STEP,
+      ADDR_TMPL_THRESH,
+      ADDR_TMPL_CODE_RATE,
+      ADDR_TMPL_CODE_RATE0,
+      ADDR_TMPL_PERIOD0_LO,
+      ADDR_TMPL_PERIOD0_HI,
+      ADDR_TMPL_PER_AID
+  };
+
+  localparam logic [AXIL_DW-1:0] LOCK_RW_MASK[NUM_LOCK_RW] = '{
+      32'h0000_0FF1,
+      32'hFFFF_FFFF,
+      32'h077F_1FFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FF1F,
+      32'hFFFF_FF3F,
+      32'h003F_3FFF,
+      32'h0000_FFFF,
+      32'h0000_3F3F,
+      32'hFFFF_FFFF,
+      32'hFF3F_3F3F,
+      32'h0000_00FF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hBFBF_BFBF,
+      32'hBFBF_BFBF,
+      32'hBFBF_BFBF,
+      32'hBFBF_BFBF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_00FF,
+      32'hFFFF_FFFF,
+      32'h1F7F_7EFF,
+      32'h0000_007F,
+      32'h0000_1F0F,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_00FF,
+      32'hFFFF_FFFF
+  };
+
+  // 32 bits, 28 and 4 in agreement, 24 windows
+  localparam logic [AXIL_DW-1:0] XC_CTRL_RESET = 32'h1804_1C20;
+  localparam logic [AXIL_DW-1:0] XC_BIT_RESET = 32'd1_227_600;  // 20 ms
+  localparam logic [AXIL_DW-1:0] REC_L5_CODE_RATE0_RESET = 32'h2AAA_AAAB;  // 2^32 / 6
+  localparam logic [AXIL_DW-1:0] REC_L5_PERIOD0_LO_RESET = 32'hEFC4_0000;  // 61380 samples
+
+  function automatic logic [AXIL_DW-1:0] lock_rw_reset(input int reg_idx);
+    case (reg_idx)
+      LOCK_RW_XC_CTRL: return XC_CTRL_RESET;
+      LOCK_RW_XC_BIT: return XC_BIT_RESET;
+      LOCK_RW_REC_L5_CODE_RATE0: return REC_L5_CODE_RATE0_RESET;
+      LOCK_RW_REC_L5_PERIOD0_LO: return REC_L5_PERIOD0_LO_RESET;
+      default: return '0;
+    endcase
+  endfunction
+
   // STATUS BITS
   localparam int STATUS_TIME_LOST = 0;
   localparam int STATUS_STALLED = 1;
@@ -437,6 +612,101 @@ package sgn_regs_pkg;
   localparam int JOB_ARM_EPOCH_LSB = 16;
   localparam int JOB_ARM_EPOCH_W = EPOCH_W;
 
+  // LOCK AND RECOVERY FIELDS
+  localparam int REC_CTRL_ENABLE = 0;
+  localparam int REC_CTRL_MAX_NARROW_LSB = 4;
+  localparam int REC_CTRL_MAX_NARROW_W = FAIL_W;
+  localparam int REC_CTRL_MAX_WARM_LSB = 8;
+  localparam int REC_CTRL_MAX_WARM_W = FAIL_W;
+  localparam int LOCK_CFG_REC_EN = 0;
+  localparam int LOCK_CFG_BOC = 1;
+  localparam int LOCK_CFG_XC_WEAK = 2;
+  localparam int LOCK_CFG_PILOT = 3;
+  localparam int LOCK_CFG_PROFILE_LSB = 4;
+  localparam int LOCK_CFG_PROFILE_W = LPROF_W;
+  localparam int LOCK_CFG_TMPL = 6;
+  localparam int LOCK_CFG_START = 7;
+  localparam int LOCK_CFG_BIT_LEN_LSB = 8;
+  localparam int LOCK_CFG_BIT_LEN_W = BIT_LEN_W;
+  localparam int LOCK_CFG_PARTNER_LSB = 16;
+  localparam int LOCK_CFG_PARTNER_W = CH_W;
+  localparam int LOCK_CFG_PARTNER_VALID = 22;
+  localparam int LOCK_CFG_EPOCH_RATIO_LSB = 24;
+  localparam int LOCK_CFG_EPOCH_RATIO_W = EPOCH_RATIO_W;
+  localparam int LPROF_CN0_NW_M_LSB = 0;
+  localparam int LPROF_CN0_NW_M_W = NW_M_W;
+  localparam int LPROF_CN0_NW_K_LSB = 8;
+  localparam int LPROF_CN0_NW_K_W = NW_K_W;
+  localparam int LPROF_CN0_BIAS_LSB = 16;
+  localparam int LPROF_CN0_BIAS_W = CN0_W;
+  localparam int LPROF_CN0_PLI_TH_LSB = 24;
+  localparam int LPROF_CN0_PLI_TH_W = PLI_TH_W;
+  localparam int LPROF_OUT_W_LSB = 0;
+  localparam int LPROF_OUT_W_W = OUT_W_W;
+  localparam int LPROF_OUT_N_LSB = 8;
+  localparam int LPROF_OUT_N_W = OUT_N_W;
+  localparam int LPROF_OUT_NF_K_LSB = 12;
+  localparam int LPROF_OUT_NF_K_W = NF_K_W;
+  localparam int LPROF_OUT_TH_LSB = 16;
+  localparam int LPROF_OUT_TH_W = OUT_TH_W;
+  localparam int LPROF_HOLD_MAX_LSB = 0;
+  localparam int LPROF_HOLD_MAX_W = HOLD_W;
+  localparam int LPROF_HOLD_BS_MIN_LSB = 8;
+  localparam int LPROF_HOLD_BS_MIN_W = HIST_CNT_W;
+  localparam int LPROF_HOLD_BS_GAP_LSB = 16;
+  localparam int LPROF_HOLD_BS_GAP_W = HIST_CNT_W;
+  localparam int LPROF_SLIP_TH_LSB = 0;
+  localparam int LPROF_SLIP_TH_W = ANG_W;
+  localparam int LPROF_SP_W_LSB = 0;
+  localparam int LPROF_SP_W_W = SP_W_W;
+  localparam int LPROF_SP_N_LSB = 8;
+  localparam int LPROF_SP_N_W = SP_W_W;
+  localparam int LPROF_CMD_PROFILE_LSB = 0;
+  localparam int LPROF_CMD_PROFILE_W = LPROF_W;
+  localparam int XC_CTRL_LEN_LSB = 0;
+  localparam int XC_CTRL_LEN_W = XC_CNT_W;
+  localparam int XC_CTRL_HI_LSB = 8;
+  localparam int XC_CTRL_HI_W = XC_CNT_W;
+  localparam int XC_CTRL_LO_LSB = 16;
+  localparam int XC_CTRL_LO_W = XC_CNT_W;
+  localparam int XC_CTRL_WINDOWS_LSB = 24;
+  localparam int XC_CTRL_WINDOWS_W = XC_WIN_W;
+  localparam int XC_GAP_CN0_LSB = 0;
+  localparam int XC_GAP_CN0_W = CN0_W;
+  // Each XC_TABLE word holds four entries, entry k of the word in byte k.
+  localparam int XC_WORD_ENTRIES = 4;
+  localparam int XC_TABLE_CH_LSB = 0;
+  localparam int XC_TABLE_CH_W = CH_W;
+  localparam int XC_TABLE_VALID = 7;
+  localparam int TMPL_SHAPE_ID_LSB = 0;
+  localparam int TMPL_SHAPE_ID_W = JOB_ID_W;
+  localparam int TMPL_SHAPE_SIZE_16K = 9;
+  localparam int TMPL_SHAPE_K_LSB = 10;
+  localparam int TMPL_SHAPE_K_W = K_W;
+  localparam int TMPL_SHAPE_NBINS_LSB = 16;
+  localparam int TMPL_SHAPE_NBINS_W = NBINS_W;
+  localparam int TMPL_SHAPE_EXCL_LSB = 24;
+  localparam int TMPL_SHAPE_EXCL_W = EXCL_W;
+  localparam int TMPL_WARM_NBINS_LSB = 0;
+  localparam int TMPL_WARM_NBINS_W = NBINS_W;
+  localparam int TMPL_SCALE_PROD_SHIFT_LSB = 0;
+  localparam int TMPL_SCALE_PROD_SHIFT_W = PROD_SHIFT_W;
+  localparam int TMPL_SCALE_PWR_SHIFT_LSB = 8;
+  localparam int TMPL_SCALE_PWR_SHIFT_W = PWR_SHIFT_W;
+  localparam int TMPL_THRESH_NOISE_LSB = 0;
+  localparam int TMPL_THRESH_NOISE_W = TH_W;
+  localparam int TMPL_THRESH_SECOND_LSB = 16;
+  localparam int TMPL_THRESH_SECOND_W = TH_W;
+  localparam int TMPL_CMD_TEMPLATE_LSB = 0;
+  localparam int TMPL_CMD_TEMPLATE_W = 1;
+  localparam int LOCK_STATE_TAG_LSB = 0;
+  localparam int LOCK_STATE_TAG_W = TAG_W;
+  localparam int LOCK_STATE_CN0_VALID = 8;
+  localparam int LOCK_STATE_CN0_LSB = 16;
+  localparam int LOCK_STATE_CN0_W = CN0_W;
+  localparam int LOCK_STATE_FLAGS_LSB = 24;
+  localparam int LOCK_STATE_FLAGS_W = 8;
+
   // Merges a write into an old value under the byte strobes.
   function automatic logic [AXIL_DW-1:0] merge_strobes(input logic [AXIL_DW-1:0] old_value,
                                                        input logic [AXIL_DW-1:0] new_value,
@@ -457,12 +727,19 @@ package sgn_regs_pkg;
     return word_addr >= ADDR_ACQ_RESULT0 && word_addr < ACQ_RESULT_END;
   endfunction
 
+  function automatic logic is_lock_state(input logic [AXIL_AW-1:0] word_addr);
+    return word_addr >= ADDR_LOCK_STATE && word_addr < LOCK_STATE_END;
+  endfunction
+
   // Every address that answers OKAY, read-only ones included
   function automatic logic addr_mapped(input logic [AXIL_AW-1:0] word_addr);
     logic hit;
-    hit = is_ch_state(word_addr) || is_acq_result(word_addr);
+    hit = is_ch_state(word_addr) || is_acq_result(word_addr) || is_lock_state(word_addr);
     for (int reg_idx = 0; reg_idx < NUM_RW; reg_idx++) begin
       hit |= (word_addr == RW_ADDR[reg_idx]);
+    end
+    for (int reg_idx = 0; reg_idx < NUM_LOCK_RW; reg_idx++) begin
+      hit |= (word_addr == LOCK_RW_ADDR[reg_idx]);
     end
     case (word_addr)
       ADDR_ID, ADDR_VERSION, ADDR_STATUS, ADDR_SAMPLE_INDEX_LO, ADDR_SAMPLE_INDEX_HI,
@@ -475,7 +752,9 @@ package sgn_regs_pkg;
           ADDR_CODE_DATA_HI, ADDR_DMA_STATUS, ADDR_RING_SIZE_LOG2, ADDR_WR_PTR, ADDR_REC_DROP,
           ADDR_LOOP_CTRL, ADDR_PROF_CMD, ADDR_MEAS_CMD, ADDR_MEAS_STATUS, ADDR_MEAS_OVERRUN,
           ADDR_ACQ_STATUS, ADDR_ACQ_UNBROKEN, ADDR_ACQ_PUSH_DROP, ADDR_ACQ_JOBS_DONE,
-          ADDR_ACQ_REQ_LO, ADDR_ACQ_REQ_HI, ADDR_JOB_PUSH:
+          ADDR_ACQ_REQ_LO, ADDR_ACQ_REQ_HI, ADDR_JOB_PUSH, ADDR_LOCK_DROP, ADDR_REC_EVENT_DROP,
+          ADDR_LPROF_CMD, ADDR_TMPL_CMD, ADDR_REC_REQ_LO, ADDR_REC_REQ_HI, ADDR_REC_WAIT_LO,
+          ADDR_REC_WAIT_HI:
       hit = 1'b1;
       default: ;
     endcase

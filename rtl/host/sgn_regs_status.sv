@@ -34,7 +34,8 @@ module sgn_regs_status
 
     // INTERRUPTS
     input  logic [IRQ_W-1:0] i_irq_set,
-    output logic             o_irq
+    output logic             o_irq,
+    output logic             o_stalled
 );
 
   // STATE
@@ -114,6 +115,7 @@ module sgn_regs_status
   end
 
   assign o_irq = irq_r;
+  assign o_stalled = stalled_r;
 
   // STALL STATE
   // The stall watchdog only pulses, so the live flag holds until the sample

@@ -406,6 +406,8 @@ module sgn_top
       .i_prof           (prof),
       .i_aid_l1         (aid_l1),
       .i_aid_l5         (aid_l5),
+      .i_edge_valid     (1'b0),
+      .i_edge           ('0),
       // verilator lint_off PINCONNECTEMPTY
       // The loop reports are for the lock monitor, which is not built yet.
       .o_rep_valid      (),
@@ -452,6 +454,12 @@ module sgn_top
       .i_col_ev_valid(col_ev_valid),
       .i_col_ev      (col_ev),
       .o_col_ev_ready(col_ev_ready),
+      .i_rs_ev_valid (1'b0),
+      .i_rs_ev       ('0),
+      // verilator lint_off PINCONNECTEMPTY
+      // The recovery sequencer is not connected yet.
+      .o_rs_ev_ready (),
+      // verilator lint_on PINCONNECTEMPTY
       .i_cfg         (dma_cfg),
       .o_status      (dma_status),
       .o_rec_pulse   (rec_pulse),
@@ -542,6 +550,28 @@ module sgn_top
       .o_acq_push_job    (acq_push_job),
       .i_acq_status      (acq_status),
       .i_acq_last_rec    (acq_last_rec),
+      // verilator lint_off PINCONNECTEMPTY
+      // The lock monitor and the recovery sequencer are not built yet.
+      .o_lock_we         (),
+      .o_lock_ch         (),
+      .o_lock_cfg        (),
+      .o_lock_start      (),
+      .o_lprof_we        (),
+      .o_lprof_idx       (),
+      .o_lprof           (),
+      .o_xc_cfg          (),
+      .o_xc_clear        (),
+      .o_lock_stall      (),
+      .o_rec_cfg         (),
+      .o_tmpl_we         (),
+      .o_tmpl_idx        (),
+      .o_tmpl            (),
+      // verilator lint_on PINCONNECTEMPTY
+      .i_lock            (lock),
+      .i_lock_drop       ('0),
+      .i_rec_ev_drop     ('0),
+      .i_rec_req_map     ('0),
+      .i_rec_wait_map    ('0),
       .o_dma_cfg         (dma_cfg),
       .i_sample_idx      (sample_idx),
       .i_gap_count       (gap_count),
