@@ -1129,8 +1129,11 @@ cleared. The sign of every report is kept as the previous sign, valid when
 the mode is PLL and ``skip`` is clear. A data channel with B = 1 finds bit
 sync at its first report in PLL mode, with edge bin 0.
 
-At bit sync the edge bin is the maximum bin, the sync flag is set and the
-edge ``e0 + edge bin`` is sent to the loop processor and the sequencer.
+At bit sync the edge bin is the maximum bin and the sync flag is set. The
+report's place in its bit is ``q = (pos - edge bin) mod B``, and the edge
+``r.epoch - q`` (mod 2^16), the first epoch of the report's bit, is sent to the
+loop processor and the sequencer. An edge is always that recent, so it stays
+within the loop processor's signed 16-bit distance.
 
 Secondary sync
 ~~~~~~~~~~~~~~
@@ -1277,9 +1280,11 @@ of the channels whose code-lock flag was set, which it takes as ``LOSS``
 queue, so no loss is dropped. Each such channel is lost as from its next
 report.
 
-A ``LOOP`` command to a channel that has sync makes the lock monitor send its
-edge again at the channel's next report, so the host can change the loop
-settings without knowing the edge.
+A ``LOOP`` command to a channel that has sync when the command arrives makes
+the lock monitor send an edge again at the channel's next report, so the host
+can change the loop settings without knowing the edge. It is ``r.epoch - q``
+for a data channel and ``r.epoch - t`` for a pilot, the first epoch of the
+report's bit or secondary period.
 
 Actions raised by one report go to the sequencer in the order loss, side
 peak, cross-correlation, secondary index, through a queue of eight entries.

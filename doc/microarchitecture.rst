@@ -655,6 +655,70 @@ snoop ports, and keeps the replica index and sign history of every channel.
 The lock monitor waits for ``o_done`` before it ends a report, so actions
 leave in the order of the specification.
 
+The lock monitor works on one report at a time through a fixed schedule of
+54 steps. The next report is fetched from the queue in the cycle the previous
+one ends, so back to back a report takes 54 cycles against the 80 cycles
+between reports at the fastest. The last step waits only while a
+cross-correlation test or a secondary search is still running, and an
+assertion in ``sgn_lock_mon`` checks that every report reaches it 54 cycles
+after it is fetched. The channel's state is read at step 2, when its
+settings, profile, band and secondary length are copied, so a ``LOCK`` or
+``LOOP`` command from then on applies to its next report. The state, the
+register-array entry and the edge are written at the last step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - latency
+     - use per report
+   * - report queue (``sgn_ram_2p``, 64 x 283 bits)
+     - 1
+     - written by a report, read when it is fetched
+   * - state RAM (``sgn_ram_sp``, 60 x 610 bits)
+     - 1
+     - read at step 2, written at the last step
+   * - multiplier (``sgn_tlp_mul``), 28 x 28 bits signed
+     - 4
+     - two position quotients, two noise-floor products, two squares, two
+       for ``M * AWB``, two for the phase-lock test, the scaled logarithm
+   * - CORDIC (``sgn_cordic``), linear
+     - 20
+     - the ratio of the estimate
+   * - two-stage adders (``sgn_lock_add``)
+     - 2
+     - ``ANB``, ``AND``, ``AWB``, ``A`` and ``B'``
+   * - peek RAM (``sgn_ram_sp``, 60 x 79 bits)
+     - 1
+     - written by a report with ``skip`` clear, read by a peek
+
+We use no divider. A position (the bit position, a pilot's interval place or
+its true index t) is its value minus the length times a quotient, and the
+quotient comes from a multiply by ``ceil(2^24 / length)`` from a constant
+table. This is exact for values below 2^17 and lengths up to 128, and the
+bit position is ready at step 10. The histogram serves a data channel only
+until sync and the NWPR sums only after it, so they share one field of the
+RAM word, which keeps the state in three 64 x 256 macros.
+
+* The secondary search starts at step 4 and the cross-correlation test at
+  step 13.
+* A loss enters the action queue at step 52 and a data channel's side peak
+  at step 53. A cross-correlation or secondary-index action enters at the
+  last step, and so does a pilot's side peak, which waits for the secondary
+  search because a report that raises ``SEC_SET`` counts into no side-peak
+  window.
+* A held secondary edge, or the edge sent again after a ``LOOP`` command,
+  leaves at the last step of the channel's first report that allows it.
+  A channel has sync from the last step of the report that finds it, so a
+  ``LOOP`` command that arrives while that report is processed asks for no
+  edge again, and the report sends its own edge.
+* An entry of the register array takes the report's changes on top of its
+  value at the last step, so a stall clear during the report is kept. Its
+  mode bits come from the mode array at that time.
+* A peek request is taken in any cycle but the last step of a report, when
+  the peek RAM is written. Its answer leaves two cycles after the request is
+  taken.
+
 ``sgn_recovery_seq`` ports:
 
 .. list-table::

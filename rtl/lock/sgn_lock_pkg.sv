@@ -191,6 +191,7 @@ package sgn_lock_pkg;
     logic [EPOCH_W-1:0] prev_epoch;  // previous epoch before this report
     logic sign;  // I < 0
     logic ok;  // PLL mode, cont and skip clear
+    logic hold;  // a code offset is held off: no search at this report
   } sec_in_t;
 
   typedef struct packed {

@@ -2,7 +2,9 @@
 module sgn_cordic
   import sgn_pkg::*;
   import sgn_tlp_pkg::*;
-(
+#(
+    parameter int RATIO_LIMIT = 1  // largest quotient magnitude of a linear input
+) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic                           i_valid,
@@ -205,10 +207,11 @@ module sgn_cordic
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Linear operands never need scaling: the divisor is positive and the
-  // quotient magnitude at most one.
+  // quotient magnitude at most RATIO_LIMIT.
   a_linear_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_linear |->
-      (i_x > 0) && (i_x < (CORDIC_IN_W'(1) <<< (CORDIC_W - 3))) && (i_y <= i_x) && (i_y >= -i_x))
+      (i_x > 0) && (i_x < (CORDIC_IN_W'(1) <<< (CORDIC_W - 3))) &&
+      (i_y <= CORDIC_IN_W'(RATIO_LIMIT) * i_x) && (i_y >= -CORDIC_IN_W'(RATIO_LIMIT) * i_x))
   else $error("sgn_cordic linear operands out of range");
 
   a_magnitude_range :
