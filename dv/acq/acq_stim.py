@@ -33,7 +33,7 @@ WORD_MAX = 1 << 22
 # Widths the testbench checks against the package
 STRUCT_BITS = (("acq_job_t", acq.ACQ_JOB_BITS),
                ("acq_req_t", acq.ACQ_REQ_BITS), ("acq_cfg_t", 101),
-               ("seq_cmd_t", 289), ("acq_status_t", 163))
+               ("seq_cmd_t", 297), ("acq_status_t", 163))
 
 
 def hz_rate(freq):

@@ -112,7 +112,8 @@ def dump_positions(case, slot):
                 seen))
         elif command["op"] == "OFFSET":
             run["offsets"].append(model.CodeOfs(
-                command["epoch"], command["ofs_rate"], seen))
+                command["epoch"], command["ofs_rate"], seen,
+                command.get("sec_set", 0), command.get("sec_idx", 0)))
     cfg = run["cfg"]
     stream = model.BandStream(case.blocks, bands[cfg.band][:, 0],
                               bands[cfg.band][:, 1], bands[cfg.band][:, 2])
@@ -503,6 +504,75 @@ def case_retag_pending(case):
     measure_every(case, 4)
 
 
+def sec_code_of(case, length):
+    """A secondary code of a length that holds both chip values."""
+    while True:
+        code = int(case.rng.integers(0, 1 << length)) if length < 63 else \
+            int.from_bytes(case.rng.bytes((length + 7) // 8), "little") & \
+            ((1 << length) - 1)
+        if 0 < code < (1 << length) - 1:
+            return code
+
+
+def natural_index(arm, cfg, epoch):
+    """Secondary index an epoch has when no offset sets it."""
+    return (arm.sec_idx + epoch - arm.epoch) % (cfg.sec_len_m1 + 1)
+
+
+def other_index(case, cfg, index):
+    """An index whose secondary chip differs from that of ``index``."""
+    length = cfg.sec_len_m1 + 1
+    bit = (cfg.sec_code >> index) & 1
+    choices = [n for n in range(length) if (cfg.sec_code >> n) & 1 != bit]
+    return int(case.rng.choice(choices))
+
+
+def case_sec_set(case):
+    """Offsets that set the secondary index: on time with and without a
+    rate, late, at the last index, twice, and replaced by one without."""
+    case.add_blocks(330)
+    arms = []
+    cfgs = []
+    for slot, (band, length) in enumerate(((1, 20), (1, 10), (1, 20), (1, 4),
+                                           (0, 25), (0, 100))):
+        if slot == 4:
+            cfg = mem_cfg(case, 40, 210, boc=1, narrow=32, wide=96)
+        else:
+            cfg = short_lfsr_cfg(case, band=band, length=190 + 10 * slot)
+        cfg.sec_len_m1 = length - 1
+        cfg.sec_code = sec_code_of(case, length)
+        arm = future_arm(case, cfg, 0, sec_idx=int(case.rng.integers(
+            0, length)), rate=code_rate(case.rng, 0.14, 0.17))
+        assign_arm(case, slot, cfg, arm)
+        arms.append(arm)
+        cfgs.append(cfg)
+    for slot in range(SLOTS):
+        cfg = cfgs[slot]
+        arm = arms[slot]
+        block, epoch = dump_blocks(case, slot)[2]
+        due = (epoch + 2) % (1 << 16)
+        index = other_index(case, cfg, natural_index(arm, cfg, due))
+        if slot == 0:    # index correction: rate 0, on time
+            case.offset(slot, block + 3, 10, due, 0, 1, index)
+        elif slot == 1:  # with a rate, then a plain offset two epochs on
+            case.offset(slot, block + 3, 10, due, 1 << 24, 1, index)
+            case.offset(slot, block + 9, 10, (due + 2) % (1 << 16),
+                        -(1 << 24))
+        elif slot == 2:  # late: the next epoch takes the index
+            case.offset(slot, block + 4, 100, (epoch + 1) % (1 << 16), 0, 1,
+                        index)
+        elif slot == 3:  # the last index, so the epoch after wraps to 0
+            case.offset(slot, block + 3, 10, due, 0, 1, cfg.sec_len_m1)
+        elif slot == 4:  # on time, then late two epochs on
+            case.offset(slot, block + 3, 10, due, 1 << 23, 1, index)
+            later, later_epoch = dump_blocks(case, slot)[5]
+            case.offset(slot, later + 4, 100, (later_epoch + 1) % (1 << 16),
+                        0, 1, other_index(case, cfg, index))
+        else:            # replaced before its epoch by one without sec_set
+            case.offset(slot, block + 3, 10, due, 0, 1, index)
+            case.offset(slot, block + 5, 10, due, 1 << 22)
+
+
 def case_rate_max(case):
     """Code rate at ``CODE_RATE_MAX`` over gaps of up to 255 samples with
     LFSR, short-cycled, memory and BOC codes, an update to the ceiling and a
@@ -679,6 +749,7 @@ CASES = {
     "mixed": case_mixed,
     "markers": case_markers,
     "retag_pending": case_retag_pending,
+    "sec_set": case_sec_set,
 }
 
 

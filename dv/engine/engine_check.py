@@ -142,7 +142,8 @@ def expected_results(case, bands, visible, lost_idx):
             elif command["op"] == "OFFSET" and run:
                 run["offsets"].append(model.CodeOfs(
                     epoch=command["epoch"], ofs_rate=command["ofs_rate"],
-                    seen=seen))
+                    seen=seen, sec_set=command.get("sec_set", 0),
+                    sec_idx=command.get("sec_idx", 0)))
         running = {}
         for run in runs:
             stream = streams[run["cfg"].band]

@@ -28,7 +28,7 @@ IDX_CNT_MAX = 0xFFFF
 # Packed widths of blk_desc_t, cond_smp_t, chan_cfg_t, chan_arm_t,
 # rate_upd_t, code_ofs_t and chan_gen_t as the model packs them. The
 # testbench stops if the package disagrees.
-STRUCT_BITS = (87, 22, 283, 223, 81, 49, 9)
+STRUCT_BITS = (87, 22, 283, 223, 81, 57, 9)
 
 
 def cfg_to_dict(cfg):
@@ -58,7 +58,7 @@ def check_struct_bits():
         model.pack_arm(model.ChanArm(ones, ones, ones, ones, ones, ones,
                                      ones)),
         model.pack_upd(ones, ones, ones, ones),
-        model.pack_ofs(ones, ones, ones),
+        model.pack_ofs(ones, ones, ones, ones, ones),
         model.pack_gen(ones, ones))
     for value, bits in zip(full, STRUCT_BITS):
         if value != (1 << bits) - 1:
@@ -181,12 +181,14 @@ class Case:
                                                  carr_rate, code_rate))],
                       epoch=epoch, carr_rate=carr_rate, code_rate=code_rate)
 
-    def offset(self, slot, block, at, epoch, ofs_rate):
+    def offset(self, slot, block, at, epoch, ofs_rate, sec_set=0, sec_idx=0):
         self.ofs_seq[slot] ^= 1
         self._command("OFFSET", slot, block, at,
                       [(CRAM_OFS, model.pack_ofs(self.ofs_seq[slot], epoch,
-                                                 ofs_rate))],
-                      epoch=epoch, ofs_rate=ofs_rate)
+                                                 ofs_rate, sec_set,
+                                                 sec_idx))],
+                      epoch=epoch, ofs_rate=ofs_rate, sec_set=sec_set,
+                      sec_idx=sec_idx)
 
     def mem_code(self, base, chips):
         for number, word in enumerate(model.mem_code_words(chips)):

@@ -1,6 +1,6 @@
 TESTS += engine
 
-ENGINE_CASES := offsets late_rate rate_offset arm mem_wrap boc secondary gaps \
+ENGINE_CASES := offsets late_rate rate_offset arm mem_wrap boc secondary sec_set gaps \
 	markers dump_full lost_retag retag_pending reassign ca_peak rate_max snapshot \
 	random:1 random:2 random:3 random:4 \
 	mixed:1 mixed:2 mixed:3 mixed:4 mixed:5 mixed:6 mixed:7 mixed:8

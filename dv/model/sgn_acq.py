@@ -525,7 +525,8 @@ def _unpack(value, fields):
 SEQ_CMD_FIELDS = (("op", 3), ("ch", 6), ("tag", 8), ("target", 64),
                   ("period", 40), ("epoch", 16), ("sec_idx", 7),
                   ("carr_rate", 32), ("code_rate", 32), ("code_ofs", 32),
-                  ("ofs_seq", 1), ("ofs_epoch", 16), ("ofs_rate", 32))
+                  ("ofs_seq", 1), ("ofs_epoch", 16), ("ofs_rate", 32),
+                  ("ofs_sec_set", 1), ("ofs_sec_idx", 7))
 STATUS_FIELDS = (("queued", 4), ("busy", 1), ("frozen", 1), ("cap_num", 16),
                  ("unbroken", 17), ("push_drop", 32), ("jobs_done", 32),
                  ("req_map", 60))
@@ -550,7 +551,7 @@ def unpack_cfg(value):
 
 
 def unpack_seq_cmd(value):
-    """Fields of a ``seq_cmd_t`` (289 bits)."""
+    """Fields of a ``seq_cmd_t`` (297 bits)."""
     return _unpack(value, SEQ_CMD_FIELDS)
 
 

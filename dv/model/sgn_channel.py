@@ -84,11 +84,17 @@ class RateUpd:
 
 @dataclass
 class CodeOfs:
-    """A code offset and the block whose read-ahead first saw it."""
+    """A code offset and the block whose read-ahead first saw it.
+
+    With ``sec_set`` the epoch in which the offset is active takes
+    ``sec_idx`` as its secondary index, and later epochs count on from it.
+    """
 
     epoch: int
     ofs_rate: int
     seen: int
+    sec_set: int = 0
+    sec_idx: int = 0
 
 
 @dataclass
@@ -451,6 +457,7 @@ def run_channel(stream, cfg, arm, arm_block, ch=0, tag=0, ram=None,
                     flags |= 1 << FLAG_LATE
         offset = 0
         slewed = False
+        next_sec = (sec_idx + 1) % sec_len
         rank, ofs = ofs_pending.latest(stop)
         if ofs is not None:
             late = is_late(ofs)
@@ -458,6 +465,8 @@ def run_channel(stream, cfg, arm, arm_block, ch=0, tag=0, ram=None,
                 offset = ofs.ofs_rate
                 slewed = True
                 ofs_pending.used = rank
+                if ofs.sec_set:
+                    next_sec = ofs.sec_idx % sec_len
                 if late:
                     flags |= 1 << FLAG_LATE
 
@@ -469,7 +478,7 @@ def run_channel(stream, cfg, arm, arm_block, ch=0, tag=0, ram=None,
 
         # NEXT EPOCH
         epoch = next_epoch
-        sec_idx = (sec_idx + 1) % sec_len
+        sec_idx = next_sec
         epoch_rel += 1
         first = False
         boundaries.append((stop, epoch))

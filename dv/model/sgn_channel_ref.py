@@ -189,7 +189,7 @@ class ChannelRef:
                 raise ValueError("an update tagged for the start epoch is "
                                  "left open by the specification")
         self.running = True
-        self.sec_start = self.sec_idx
+        self.sec_base = self.sec_idx
         self.phase = (((index << 16) - self.target) * arm.code_rate) >> 16
         self.carr_rate = signed32(arm.carr_rate)
         self.code_rate = arm.code_rate
@@ -244,6 +244,10 @@ class ChannelRef:
                 self.offset_rate = signed32(update.ofs_rate)
                 self.slewed = True
                 self.pending_offset = None
+                if update.sec_set:
+                    # Taps of any period count from the prompt's new index
+                    period = self.phase // (self.length * ONE_CHIP)
+                    self.sec_base = update.sec_idx - period
                 if late:
                     flags |= 1 << LATE
 
@@ -269,7 +273,7 @@ class ChannelRef:
                 continue
             period = chip_count // self.length
             bit = self.code[chip_count % self.length] ^ \
-                self.sec[(self.sec_start + period) % self.sec_len]
+                self.sec[(self.sec_base + period) % self.sec_len]
             if self.cfg.boc:
                 bit ^= (tap_phase >> 31) & 1
             replicas.append(1 - 2 * bit)

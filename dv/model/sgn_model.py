@@ -73,9 +73,10 @@ def pack_upd(seq, epoch, carr_rate, code_rate):
     return pack([(seq, 1), (epoch, 16), (carr_rate, 32), (code_rate, 32)])
 
 
-def pack_ofs(seq, epoch, ofs_rate):
-    """``code_ofs_t`` as an integer (49 bits)."""
-    return pack([(seq, 1), (epoch, 16), (ofs_rate, 32)])
+def pack_ofs(seq, epoch, ofs_rate, sec_set=0, sec_idx=0):
+    """``code_ofs_t`` as an integer (57 bits)."""
+    return pack([(seq, 1), (epoch, 16), (ofs_rate, 32), (sec_set, 1),
+                 (sec_idx, 7)])
 
 
 def pack_gen(tag, run):

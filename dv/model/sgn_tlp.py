@@ -15,6 +15,12 @@ A LOOP command that sets enable while the stored settings have it clear
 makes the next dump reinitialize the channel, and any other LOOP command
 makes it realign. Both are remembered until that dump, and a reinitialization
 takes the place of a realignment.
+
+An edge of the lock monitor is held until the channel's next dump, and a
+newer edge or a LOOP command replaces or discards it. At that dump an edge
+of the dump's tag sets edge valid and the edge epoch in the settings and
+realigns the channel, as a LOOP command would; an edge of another tag is
+dropped.
 """
 
 from dataclasses import dataclass, field, replace
@@ -398,6 +404,7 @@ class Tlp:
         self.started = [False] * NUM_CHANNELS
         self.reinit_pending = [False] * NUM_CHANNELS
         self.realign_pending = [False] * NUM_CHANNELS
+        self.held_edge = [None] * NUM_CHANNELS
         self.lock = [LockEntry() for _ in range(NUM_CHANNELS)]
 
     # INPUTS
@@ -407,6 +414,10 @@ class Tlp:
         else:
             self.realign_pending[ch] = True
         self.cfg[ch] = cfg
+        self.held_edge[ch] = None
+
+    def edge(self, ch, tag, epoch):
+        self.held_edge[ch] = (tag, epoch)
 
     def profile(self, index, prof):
         self.prof[index] = prof
@@ -433,6 +444,13 @@ class Tlp:
     def dump(self, dump):
         """Process one dump: (update or None, report, forwarded or None)."""
         ch = dump.ch
+        if self.held_edge[ch] is not None:
+            tag, epoch = self.held_edge[ch]
+            self.held_edge[ch] = None
+            if tag == dump.tag:
+                self.cfg[ch] = replace(self.cfg[ch], edge_valid=1,
+                                       edge_epoch=epoch)
+                self.realign_pending[ch] = True
         cfg = self.cfg[ch]
         reinit = (not self.started[ch] or self.reinit_pending[ch] or
                   dump.tag != self.state[ch].tag)
@@ -590,7 +608,8 @@ def replay(inputs, probe=None):
     ``inputs`` holds (cycle, kind, payload) tuples with kind one of ``loop``
     (ch, LoopCfg), ``prof`` (index, Profile), ``arm`` (ch, carr, code),
     ``cfg`` (ch, band), ``aid`` (l1, l5), ``corr_en`` (mask), ``dump``
-    (Dump) and ``lock`` (anything, answered with a copy of the mode array).
+    (Dump), ``edge`` (ch, tag, epoch) and ``lock`` (anything, answered with
+    a copy of the mode array).
     Inputs of one cycle keep their given order. Returns a dict of lists:
     ``updates``, ``reports``, ``forwards`` and ``locks``. ``probe``, when
     given, is called with the model, the kind and the payload before each
@@ -620,6 +639,8 @@ def replay(inputs, probe=None):
             tlp.set_aid(*payload)
         elif kind == "corr_en":
             tlp.set_corr_en(payload)
+        elif kind == "edge":
+            tlp.edge(*payload)
         elif kind == "lock":
             out["locks"].append([replace(entry) for entry in tlp.lock])
         else:

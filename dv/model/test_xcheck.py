@@ -5,8 +5,9 @@ Usage: test_xcheck.py [SEED ...]
 One stream per band with an exact gap, a gap with an epoch boundary inside
 it, a time-lost gap and blanked samples, and channels on both bands with a
 rate update and a code offset for one epoch, late ones, an arm offset, a
-lost dump, a stop and arm targets before the stream and inside a gap. Every
-field of every dump must be equal.
+lost dump, a stop, arm targets before the stream and inside a gap, and
+offsets that set the secondary index. Every field of every dump must be
+equal.
 """
 
 import os
@@ -168,6 +169,21 @@ def build_runs(rng, blocks):
                         carr_rate=2_000_000_000, code_ofs=-1_500_000)
     runs.append(("L1 target at a block start", cfg, arm, 27, ram, None, [],
                  []))
+
+    # 8: L5 with BOC and wide taps, offsets that set the secondary index,
+    # one on time and one late
+    cfg = lfsr_cfg(rng, 1, 280, boc=1, sec_len=20, sec_code=0x5B2C9)
+    rate = int(0.15 * (1 << 32))
+    target = (index_of_block(blocks, 13, 5) << 16) + 0x1234
+    arm = model.ChanArm(target=target, period=(280 << 48) // rate,
+                        epoch=500, sec_idx=11, code_rate=rate,
+                        carr_rate=77_000_000)
+    offsets = [model.CodeOfs(epoch=502, ofs_rate=0, seen=40, sec_set=1,
+                             sec_idx=6),
+               model.CodeOfs(epoch=504, ofs_rate=1_000_000, seen=140,
+                             sec_set=1, sec_idx=3)]
+    runs.append(("L5 secondary index set", cfg, arm, 10, ram, None, [],
+                 offsets))
     return runs
 
 

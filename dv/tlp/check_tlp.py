@@ -26,7 +26,11 @@ taken from the specification rather than from the model:
 * ``step CH ROUND FROM TO``: the first close from round ROUND on switches
   the mode from FROM to TO;
 * ``lowered CH PROFILE``: a ``PROF_CMD`` to the channel's profile set
-  ``LCNT`` at or below the count the channel had reached (in the model).
+  ``LCNT`` at or below the count the channel had reached (in the model);
+* ``close_period CH FIRST LAST L EDGE``: in rounds FIRST to LAST every close
+  of the channel ends an interval of L epochs from EDGE (the epoch distance
+  taken as a signed 16-bit value), and at most one such interval ends
+  without a close.
 
 A round is the channel's epoch count since its ARM, from the ``J`` lines.
 """
@@ -98,6 +102,11 @@ def read_log(path):
                 elif kind == "L":
                     log.inputs.append((cycle, "loop", (
                         int(parts[2]), tlp.LoopCfg.unpack(int(parts[3], 16)))))
+                elif kind == "D":
+                    value = int(parts[2], 16)
+                    log.inputs.append((cycle, "edge", (
+                        (value >> 24) & 0x3F, (value >> 16) & 0xFF,
+                        value & 0xFFFF)))
                 elif kind == "F":
                     log.inputs.append((cycle, "prof", (
                         int(parts[2]), tlp.Profile.unpack(int(parts[3], 16)))))
@@ -378,6 +387,20 @@ def check_step(tally, entries, ch, first, before, after):
                  tlp.MODE_NAMES[before], tlp.MODE_NAMES[after]))
 
 
+def check_close_period(tally, entries, ch, first, last, length, edge):
+    span = [entry for entry in entries if first <= entry.round <= last]
+    wrong = [entry.dump.epoch for entry in span if entry.report.closed and
+             epoch_diff(entry.dump.epoch, edge) % length != length - 1]
+    due = sum(1 for entry in span
+              if epoch_diff(entry.dump.epoch, edge) % length == length - 1)
+    closes = sum(1 for entry in span if entry.report.closed)
+    tally.check(span and not wrong and closes >= due - 1,
+                "ch %d: rounds %d to %d, %d closes of %d due every %d epochs "
+                "from %d, %d at the wrong epoch (%s)" % (
+                    ch, first, last, closes, due, length, edge, len(wrong),
+                    wrong[:4]))
+
+
 def check_lowered(tally, writes, ch, profile):
     hits = [write for write in writes
             if write["index"] == profile and write["new"] < write["old"] and
@@ -441,6 +464,8 @@ def run_check(case_path, log_path):
             check_step(tally, channel, *values)
         elif kind == "lowered":
             check_lowered(tally, writes, *values)
+        elif kind == "close_period":
+            check_close_period(tally, channel, *values)
         elif kind != "jitter":
             tally.check(False, "unknown expect line: %s" % " ".join(args))
     full = [cycles for _, count, cycles in log.bursts

@@ -24,6 +24,7 @@ module tb_tlp;
   localparam int ACT_BURST = 12;
   localparam int ACT_LOCK = 13;
   localparam int ACT_RAW = 14;
+  localparam int ACT_EDGE = 15;
 
   typedef struct {
     int round;
@@ -41,6 +42,11 @@ module tb_tlp;
     loop_cfg_t cfg;
     int delay;
   } mid_loop_t;
+
+  typedef struct {
+    sgn_lock_pkg::lock_edge_t edge_in;
+    int delay;
+  } mid_edge_t;
 
   // CLOCK AND RESET
   logic i_clk;
@@ -77,6 +83,8 @@ module tb_tlp;
   logic rep_valid;
   loop_rep_t rep;
   lock_entry_t [NUM_CHANNELS-1:0] lock;
+  logic edge_valid;
+  sgn_lock_pkg::lock_edge_t edge_in;
 
   sgn_tlp dut (
       .i_clk            (i_clk),
@@ -105,6 +113,8 @@ module tb_tlp;
       .i_prof           (prof),
       .i_aid_l1         (aid_l1),
       .i_aid_l5         (aid_l5),
+      .i_edge_valid     (edge_valid),
+      .i_edge           (edge_in),
       .o_rep_valid      (rep_valid),
       .o_rep            (rep),
       .o_lock           (lock)
@@ -123,6 +133,7 @@ module tb_tlp;
   dump_t queue[$];
   tlp_cmd_t round_updates[$];
   mid_loop_t mid_loops[$];
+  mid_edge_t mid_edges[$];
   int cycle;
   int pushed;
   int popped;
@@ -292,6 +303,20 @@ module tb_tlp;
         end else if (name == "raw") begin
           action.kind = ACT_RAW;
           void'($sscanf(line, "%s %d %s %d", kind, round, name, action.ch));
+        end else if (name == "edge") begin
+          action.kind = ACT_EDGE;
+          if ($sscanf(
+                  line,
+                  "%s %d %s %d %d %d %d",
+                  kind,
+                  round,
+                  name,
+                  action.ch,
+                  action.value_a,
+                  action.value_b,
+                  action.value_c
+              ) != 7)
+            $fatal(1, "bad edge line: %s", line);
         end else begin
           $fatal(1, "unknown action %s", name);
         end
@@ -310,8 +335,9 @@ module tb_tlp;
   task automatic idle_inputs();
     snoop_arm = 1'b0;
     snoop_cfg = 1'b0;
-    loop_we   = 1'b0;
-    prof_we   = 1'b0;
+    loop_we = 1'b0;
+    prof_we = 1'b0;
+    edge_valid = 1'b0;
   endtask
 
   task automatic drive_cycle();
@@ -330,6 +356,20 @@ module tb_tlp;
         hold_queue = 1'b1;
         mid_loops.delete(n);
         break;
+      end
+    end
+
+    // Mid-dump edges, the same way, in a cycle with no LOOP command.
+    if (!loop_we) begin
+      foreach (mid_edges[n]) begin
+        if (pop_cycle[mid_edges[n].edge_in.ch] >= 0 &&
+            cycle >= pop_cycle[mid_edges[n].edge_in.ch] + mid_edges[n].delay) begin
+          edge_valid = 1'b1;
+          edge_in = mid_edges[n].edge_in;
+          hold_queue = 1'b1;
+          mid_edges.delete(n);
+          break;
+        end
       end
     end
 
@@ -393,6 +433,7 @@ module tb_tlp;
       rec_popped_last <= rec_valid && rec_pop;
       if (loop_we) $fwrite(log_fd, "L %0d %0d %0h\n", cycle, loop_ch, loop_cfg);
       if (prof_we) $fwrite(log_fd, "F %0d %0d %0h\n", cycle, prof_idx, prof);
+      if (edge_valid) $fwrite(log_fd, "D %0d %0h\n", cycle, edge_in);
       if (snoop_arm)
         $fwrite(log_fd, "A %0d %0d %0h %0h\n", cycle, snoop_ch, snoop_carr_rate, snoop_code_rate);
       if (snoop_cfg) $fwrite(log_fd, "C %0d %0d %0d\n", cycle, snoop_ch, snoop_band);
@@ -446,6 +487,14 @@ module tb_tlp;
       end
       ACT_CORR_EN: corr_en = action.wide[NUM_CHANNELS-1:0];
       ACT_RETAG: chans[action.ch].tag = TAG_W'(action.value_a);
+      ACT_EDGE: begin
+        edge_valid = 1'b1;
+        edge_in = '{
+            ch: CH_W'(action.ch),
+            tag: TAG_W'(action.value_a),
+            epoch: EPOCH_W'(action.value_b)
+        };
+      end
       ACT_STOP: chans[action.ch].active = 1'b0;
       default: ;
     endcase
@@ -489,6 +538,17 @@ module tb_tlp;
           ACT_REC_HOLD: rec_hold = actions[next_action].value_a;
           ACT_BURST: burst = 1'b1;
           ACT_LOCK: lock_log = 1'b1;
+          ACT_EDGE: begin
+            if (actions[next_action].value_c < 0) run_idle_action(actions[next_action]);
+            else
+              mid_edges.push_back('{
+                                  edge_in: '{
+                                      ch: CH_W'(actions[next_action].ch),
+                                      tag: TAG_W'(actions[next_action].value_a),
+                                      epoch: EPOCH_W'(actions[next_action].value_b)
+                                  },
+                                  delay: actions[next_action].value_c});
+          end
           ACT_LOOP: begin
             if (actions[next_action].value_a < 0) run_idle_action(actions[next_action]);
             else
@@ -548,7 +608,8 @@ module tb_tlp;
     idle_cycles = 0;
     progress = -1;
     while (!(popped == pushed && reports == popped && updates >= closed &&
-             forwards == expected_forwards && mid_loops.size() == 0)) begin
+             forwards == expected_forwards && mid_loops.size() == 0 &&
+             mid_edges.size() == 0)) begin
       step();
       if (popped + reports + updates + forwards != progress) begin
         progress = popped + reports + updates + forwards;
@@ -659,6 +720,7 @@ module tb_tlp;
     snoop_band = BAND_L1;
     loop_ch = '0;
     loop_cfg = '0;
+    edge_in = '0;
     prof_idx = '0;
     prof = '0;
     aid_l1 = AID_L1_RESET;

@@ -6,8 +6,8 @@ TESTS += tlp tlp_jitter
 TLP_BUILD := $(BUILD)/tlp
 TLP_BIN := $(TLP_BUILD)/Vtb_tlp
 TLP_SRC := $(wildcard rtl/tlp/*.sv) $(wildcard rtl/common/*.sv) $(wildcard dv/macros/*) rtl/pkg/sgn_pkg.sv \
-	dv/tlp/tb_tlp.sv dv/tlp/tlp_tb_pkg.sv dv/tlp/tb.f
-TLP_CASES := pullin coherent skips backpressure burst realign edge lcnt random:1 random:2
+	rtl/acq/sgn_acq_pkg.sv rtl/lock/sgn_lock_pkg.sv dv/tlp/tb_tlp.sv dv/tlp/tlp_tb_pkg.sv dv/tlp/tb.f
+TLP_CASES := pullin coherent skips backpressure burst realign edge lcnt edge_port random:1 random:2
 
 $(TLP_BIN): $(TLP_SRC)
 	$(call vl_build,tlp,dv/tlp/tb.f,tb_tlp)

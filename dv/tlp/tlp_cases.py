@@ -90,6 +90,12 @@ class Case:
     def hold(self, round_index, kind, cycles):
         self.act(round_index, "%s_hold %d" % (kind, cycles))
 
+    def edge(self, round_index, ch, tag, epoch, delay=-1):
+        """A lock monitor edge before the round's dumps, or ``delay``
+        cycles after the channel's dump of the round was taken."""
+        self.act(round_index, "edge %d %d %d %d" % (ch, tag, epoch & 0xFFFF,
+                                                    delay))
+
     def write(self, path):
         lines = ["case %s" % self.name, "rounds %d" % self.rounds]
         lines += self.options + self.chans
@@ -469,10 +475,74 @@ def case_jitter(rng):
     return case
 
 
+def case_edge_port(rng):
+    """Edges from the lock monitor: of the channel's tag (used at its next
+    dump), of an old tag (dropped), replaced by a newer one, discarded by a
+    LOOP command, arriving while the channel's dump is processed, and
+    followed by a tag change."""
+    case = Case("edge_port", 900, rng)
+    setup_profiles(case, rng)
+    at = 300
+    starts = {}
+    for ch in range(50, 57):
+        starts[ch] = start_channel(case, rng, ch, 45.0, 20, code_err=0.05,
+                                   freq_err=5.0)
+        # No edge yet: every epoch closes an interval of one.
+        case.loop(0, ch, LoopCfg(enable=1, edge_valid=0, coh_len=20))
+        case.expects.append("expect close_period %d 10 %d 1 0" % (ch, at - 1))
+
+    def bit_edge(ch, ahead):
+        return aligned_edge((starts[ch][0], (starts[ch][1] + at) & 0xFFFF),
+                            ahead)
+
+    tags = {ch: case.tags[ch] for ch in starts}
+    # Channel 50: an edge of its tag, used at the next dump.
+    edge = bit_edge(50, -40)
+    case.edge(at, 50, tags[50], edge)
+    case.expects.append("expect close_period 50 %d %d 20 %d" % (
+        at + 20, case.rounds - 1, edge))
+    # Channel 51: an edge of another tag is dropped.
+    case.edge(at, 51, (tags[51] - 1) & 0xFF, bit_edge(51, -40))
+    case.expects.append("expect close_period 51 %d %d 1 0" % (
+        at, case.rounds - 1))
+    # Channel 52: a LOOP command after the edge discards it.
+    case.edge(at, 52, tags[52], bit_edge(52, -40))
+    case.loop(at, 52, LoopCfg(enable=1, edge_valid=0, coh_len=20))
+    case.expects.append("expect close_period 52 %d %d 1 0" % (
+        at, case.rounds - 1))
+    # Channel 53: two edges before one dump, the newer one is used.
+    case.edge(at, 53, tags[53], bit_edge(53, -40) + 7)
+    edge = bit_edge(53, -20)
+    case.edge(at, 53, tags[53], edge)
+    case.expects.append("expect close_period 53 %d %d 20 %d" % (
+        at + 20, case.rounds - 1, edge))
+    # Channel 54: an edge 3 cycles after its dump was taken applies from
+    # its next dump.
+    edge = bit_edge(54, -60)
+    case.edge(at, 54, tags[54], edge, delay=3)
+    case.expects.append("expect close_period 54 %d %d 20 %d" % (
+        at + 21, case.rounds - 1, edge))
+    # Channel 55: a tag change before the next dump drops the edge.
+    case.edge(at, 55, tags[55], bit_edge(55, -40))
+    case.retag(at, 55)
+    case.expects.append("expect close_period 55 %d %d 1 0" % (
+        at + 1, case.rounds - 1))
+    # Channel 56: an edge during the dump, then a LOOP command that
+    # realigns to another edge; the LOOP command wins.
+    case.edge(at, 56, tags[56], bit_edge(56, -40), delay=2)
+    edge = bit_edge(56, 0)
+    case.loop(at + 1, 56, LoopCfg(enable=1, edge_valid=1, coh_len=20,
+                                  edge_epoch=edge))
+    case.expects.append("expect close_period 56 %d %d 20 %d" % (
+        at + 21, case.rounds - 1, edge))
+    case.option("lock_every", 50)
+    return case
+
+
 CASES = dict(pullin=case_pullin, coherent=case_coherent, skips=case_skips,
              backpressure=case_backpressure, burst=case_burst,
              random=case_random, realign=case_realign, edge=case_edge,
-             lcnt=case_lcnt, jitter=case_jitter)
+             lcnt=case_lcnt, jitter=case_jitter, edge_port=case_edge_port)
 
 
 def main():

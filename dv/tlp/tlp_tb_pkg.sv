@@ -15,6 +15,7 @@ package tlp_tb_pkg;
   localparam int NUM_EDGES = 10;
   localparam int NUM_SEGMENTS = NUM_EDGES - 1;
   localparam int NUM_SIGNAL_TAPS = 5;
+  localparam int MAX_SEGMENTS = 3 * NUM_SIGNAL_TAPS;  // room for a subclass with finer windows
   localparam int HALF_EPOCH = 1 << (EPOCH_W - 1);
 
   // Code rates outside half to twice the nominal rate would stall or race the
@@ -52,10 +53,15 @@ package tlp_tb_pkg;
     real code_origin;  // chips of the NCO code origin on the true code phase
     int bit_sign;
 
+    // CODE
+    longint period_phase;  // 2^-32 chip per epoch
+    int bit_epochs;
+
     // TAP NOISE STRUCTURE
     real tap_offset[NUM_SIGNAL_TAPS];
-    real segment_sigma[NUM_SEGMENTS];
-    bit segment_in_tap[NUM_SIGNAL_TAPS][NUM_SEGMENTS];
+    int num_segments;
+    real segment_sigma[MAX_SEGMENTS];
+    real segment_weight[NUM_SIGNAL_TAPS][MAX_SEGMENTS];
 
     // ENGINE NCO
     real start;  // absolute sample index of the epoch start
@@ -95,6 +101,8 @@ package tlp_tb_pkg;
       bit_sign = 1;
       active = 1'b0;
       clamped = 0;
+      period_phase = PERIOD_PHASE;
+      bit_epochs = BIT_EPOCHS;
       tap_offset[0] = real'(half_wide) / 256.0;
       tap_offset[1] = real'(half_narrow) / 256.0;
       tap_offset[2] = 0.0;
@@ -105,7 +113,7 @@ package tlp_tb_pkg;
 
     // Tap noise is white noise integrated over a one-chip window around each
     // tap, so taps closer than a chip share the overlap of their windows.
-    function void build_segments();
+    virtual function void build_segments();
       real edges[NUM_EDGES];
       real swap;
       for (int tap = 0; tap < NUM_SIGNAL_TAPS; tap++) begin
@@ -121,13 +129,45 @@ package tlp_tb_pkg;
           end
         end
       end
+      num_segments = NUM_SEGMENTS;
       for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
         segment_sigma[segment] = $sqrt(edges[segment+1] - edges[segment]);
         for (int tap = 0; tap < NUM_SIGNAL_TAPS; tap++) begin
-          segment_in_tap[tap][segment] = (edges[segment] >= tap_offset[tap] - 0.5 - 1e-9) &&
-                                         (edges[segment+1] <= tap_offset[tap] + 0.5 + 1e-9);
+          segment_weight[tap][segment] =
+              ((edges[segment] >= tap_offset[tap] - 0.5 - 1e-9) &&
+               (edges[segment+1] <= tap_offset[tap] + 0.5 + 1e-9)) ? 1.0 : 0.0;
         end
       end
+    endfunction
+
+    // Correlation of a tap placed offset chips ahead of the true code phase.
+    virtual function real correlation(input real offset);
+      real value;
+      value = 1.0 - ((offset >= 0.0) ? offset : -offset);
+      return (value < 0.0) ? 0.0 : value;
+    endfunction
+
+    // Signal amplitude over the samples from..to, relative to the nominal.
+    virtual function real signal_scale(input real from, input real to);
+      return 1.0;
+    endfunction
+
+    // Code rate of the NCO over the current epoch.
+    virtual function longint epoch_code_rate();
+      return longint'(code_rate);
+    endfunction
+
+    // Gain of the noise on the five signal taps.
+    virtual function real noise_gain();
+      return 1.0;
+    endfunction
+
+    // Noise tap of one dump.
+    virtual function acc_pair_t noise_tap(input real noise_scale);
+      acc_pair_t pair;
+      pair.i = ACC_W'(round_int(noise_scale * gauss()));
+      pair.q = ACC_W'(round_int(noise_scale * gauss()));
+      return pair;
     endfunction
 
     // TRUE SIGNAL
@@ -198,7 +238,6 @@ package tlp_tb_pkg;
       real beat;
       real envelope;
       real noise_scale;
-      real correlation;
       real value;
       real noise_i[NUM_SIGNAL_TAPS];
       real noise_q[NUM_SIGNAL_TAPS];
@@ -207,12 +246,12 @@ package tlp_tb_pkg;
       logic begun;
       logic [EPOCH_W-1:0] next_epoch;
 
-      rate = longint'(code_rate);
+      rate = epoch_code_rate();
       if (rate < CODE_RATE_LOW || rate > CODE_RATE_HIGH) begin
         rate = (rate < CODE_RATE_LOW) ? CODE_RATE_LOW : CODE_RATE_HIGH;
         clamped++;
       end
-      span = (PERIOD_PHASE * longint'(count + 1) - code_phase + rate - 1) / rate;
+      span = (period_phase * longint'(count + 1) - code_phase + rate - 1) / rate;
 
       // ERRORS AT MID-EPOCH
       middle = start + real'(span) / 2.0;
@@ -223,24 +262,23 @@ package tlp_tb_pkg;
       freq_error = true_freq(middle) - real'(carr_rate) / PHASE_ONE;
 
       // CORRELATOR TAPS
-      if (!pilot && ((arm_epoch_count + count - bit_edge) % BIT_EPOCHS == 0))
+      if (!pilot && ((arm_epoch_count + count - bit_edge) % bit_epochs == 0))
         bit_sign = ($urandom % 2 == 0) ? 1 : -1;
       beat = 3.141592653589793 * freq_error * real'(span);
       envelope = (beat == 0.0) ? 1.0 : $sin(beat) / beat;
-      envelope = envelope * amplitude * TABLE_GAIN * real'(span) * real'(bit_sign);
+      envelope = envelope * amplitude * TABLE_GAIN * real'(span) * real'(bit_sign) *
+          signal_scale(start, start + real'(span));
       noise_scale = NOISE_SIGMA * TABLE_GAIN * $sqrt(real'(span));
       for (int tap = 0; tap < NUM_SIGNAL_TAPS; tap++) begin
         noise_i[tap] = 0.0;
         noise_q[tap] = 0.0;
       end
-      for (int segment = 0; segment < NUM_SEGMENTS; segment++) begin
+      for (int segment = 0; segment < num_segments; segment++) begin
         part_i = gauss() * segment_sigma[segment];
         part_q = gauss() * segment_sigma[segment];
         for (int tap = 0; tap < NUM_SIGNAL_TAPS; tap++) begin
-          if (segment_in_tap[tap][segment]) begin
-            noise_i[tap] += part_i;
-            noise_q[tap] += part_q;
-          end
+          noise_i[tap] += segment_weight[tap][segment] * part_i;
+          noise_q[tap] += segment_weight[tap][segment] * part_q;
         end
       end
       dump = '0;
@@ -249,17 +287,13 @@ package tlp_tb_pkg;
       dump.epoch = epoch;
       dump.idx = IDX_W'(longint'(start) + span);
       for (int tap = 0; tap < NUM_SIGNAL_TAPS; tap++) begin
-        correlation = 1.0 - ((tap_offset[tap] - code_error) >= 0.0 ?
-                             (tap_offset[tap] - code_error) : (code_error - tap_offset[tap]));
-        if (correlation < 0.0) correlation = 0.0;
-        value = envelope * correlation;
-        dump.acc[tap].i =
-            ACC_W'(round_int(value * $cos(TWO_PI * carrier_error) + noise_scale * noise_i[tap]));
-        dump.acc[tap].q =
-            ACC_W'(round_int(value * $sin(TWO_PI * carrier_error) + noise_scale * noise_q[tap]));
+        value = envelope * correlation(tap_offset[tap] - code_error);
+        dump.acc[tap].i = ACC_W'(round_int(value * $cos(TWO_PI * carrier_error) +
+                                           noise_gain() * noise_scale * noise_i[tap]));
+        dump.acc[tap].q = ACC_W'(round_int(value * $sin(TWO_PI * carrier_error) +
+                                           noise_gain() * noise_scale * noise_q[tap]));
       end
-      dump.acc[TAP_N].i = ACC_W'(round_int(noise_scale * gauss()));
-      dump.acc[TAP_N].q = ACC_W'(round_int(noise_scale * gauss()));
+      dump.acc[TAP_N] = noise_tap(noise_scale);
       dump.flags.first = (count == 0);
       dump.flags.dump_lost = lost_pending;
       lost_pending = 1'b0;
