@@ -1378,7 +1378,9 @@ Results
 The sequencer watches the acquisition records. A wait also ends, with no
 event, as soon as the channel's tag in ``CH_STATE`` differs from the tag of its
 request, for example after a host job armed the channel and the narrow request
-was dropped as stale. Taking a requeue ends any earlier wait of the channel. A
+was dropped as stale. The arm of the channel's own narrow job is the
+exception: an acquisition arm that the arbiter applies with the request's tag
+moves the wait to the new tag, so the job's record still ends it. Taking a requeue ends any earlier wait of the channel. A
 record with ``NARROW`` set for a channel that waits, with the tag of its
 request, ends the wait:
 

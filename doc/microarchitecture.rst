@@ -728,6 +728,8 @@ RAM word, which keeps the state in three 64 x 256 macros.
      - description
    * - ``i_cfg``, ``i_tmpl_we``, ``i_tmpl_idx``, ``i_tmpl``
      - ``rec_cfg_t`` and ``TMPL_CMD`` (``rec_tmpl_t``)
+   * - ``i_prof_we``, ``i_prof_idx``, ``i_prof``
+     - ``LPROF_CMD``, for the re-center slew of each lock profile
    * - ``i_lock_we``, ``i_lock_ch``, ``i_lock_cfg``, ``i_lock_start``
      - ``LOCK`` command and its ``start`` bit
    * - ``i_acq_if``, ``i_aid_l5``
@@ -738,8 +740,6 @@ RAM word, which keeps the state in three 64 x 256 macros.
      - channel tags and the register array
    * - ``i_act_valid``, ``i_act``, ``o_act_ready``, ``i_stall_loss``
      - actions of the lock monitor
-   * - ``i_edge_valid``, ``i_edge``
-     - edges of the lock monitor
    * - ``o_peek_valid``, ``o_peek_ch``, ``i_peek_ready``, ``i_peek_valid``,
        ``i_peek``
      - reads of a channel's last report

@@ -62,5 +62,21 @@ rtl/acq/sgn_acq_queue.sv
 rtl/acq/sgn_acq_arm.sv
 rtl/acq/sgn_acq_ctrl.sv
 rtl/acq/sgn_acq.sv
+// LOCK MONITOR AND RECOVERY
+rtl/lock/sgn_lock_mon_pkg.sv
+rtl/lock/sgn_rec_pkg.sv
+rtl/lock/sgn_lock_add.sv
+rtl/lock/sgn_lock_cn0.sv
+rtl/lock/sgn_lock_track.sv
+rtl/lock/sgn_lock_array.sv
+rtl/lock/sgn_lock_xcorr.sv
+rtl/lock/sgn_lock_secsync.sv
+rtl/lock/sgn_lock_mon.sv
+rtl/lock/sgn_rec_intake.sv
+rtl/lock/sgn_rec_req.sv
+rtl/lock/sgn_rec_chan.sv
+rtl/lock/sgn_rec_job.sv
+rtl/lock/sgn_rec_partner.sv
+rtl/lock/sgn_recovery_seq.sv
 // TOP
 rtl/top/sgn_top.sv

@@ -2,6 +2,7 @@
 module sgn_top
   import sgn_pkg::*;
   import sgn_acq_pkg::*;
+  import sgn_lock_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -201,6 +202,53 @@ module sgn_top
   logic acq_cram_valid;
   logic [CODE_DW-1:0] acq_cram_data;
 
+  // LOCK MONITOR AND RECOVERY
+  logic rep_valid;
+  loop_rep_t rep;
+  lock_entry_t [NUM_CHANNELS-1:0] mode;
+  logic lock_we;
+  logic [CH_W-1:0] lock_ch;
+  lock_cfg_t lock_cfg;
+  logic lock_start;
+  logic lprof_we;
+  logic [LPROF_W-1:0] lprof_idx;
+  lock_prof_t lprof;
+  xc_cfg_t xc_cfg;
+  logic [1:0][XC_ENTRIES-1:0] xc_clear;
+  logic [31:0] lock_stall;
+  logic stalled;
+  rec_cfg_t rec_cfg;
+  logic tmpl_we;
+  logic tmpl_idx;
+  rec_tmpl_t tmpl;
+  logic snoop_upd;
+  logic signed [RATE_W-1:0] snoop_carr_rate;
+  logic edge_valid;
+  lock_edge_t edge_data;
+  logic act_valid;
+  lock_act_t act;
+  logic act_ready;
+  logic [NUM_CHANNELS-1:0] stall_loss;
+  logic peek_req;
+  logic [CH_W-1:0] peek_ch;
+  logic peek_ready;
+  logic peek_valid;
+  lock_peek_t peek;
+  logic [LOCK_DROP_W-1:0] lock_drop;
+  logic seq_valid;
+  seq_cmd_t seq_cmd;
+  logic seq_ready;
+  logic acq_req_valid;
+  acq_req_t acq_req;
+  logic rs_ev_valid;
+  event_t rs_ev;
+  logic rs_ev_ready;
+  logic loss_pulse;
+  logic recovery_pulse;
+  logic [NUM_CHANNELS-1:0] rec_req_map;
+  logic [NUM_CHANNELS-1:0] rec_wait_map;
+  logic [31:0] rec_ev_drop;
+
   // SAMPLE CAPTURE AND CROSSING
   sgn_fe_capture u_fe_capture (
       .i_fe_clk  (i_fe_clk),
@@ -285,16 +333,17 @@ module sgn_top
   );
 
   // COMMAND ARBITER
-  // The acquisition engine arms channels through the sequencer port.
+  // The recovery sequencer owns the sequencer port and passes the acquisition
+  // engine's arms through it.
   sgn_cmd_arbiter u_cmd_arbiter (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_host_valid   (host_valid),
       .i_host_cmd     (host_cmd),
       .o_host_ready   (host_ready),
-      .i_seq_valid    (acq_arm_valid),
-      .i_seq_cmd      (acq_arm),
-      .o_seq_ready    (acq_arm_ready),
+      .i_seq_valid    (seq_valid),
+      .i_seq_cmd      (seq_cmd),
+      .o_seq_ready    (seq_ready),
       .i_tlp_valid    (tlp_upd_valid),
       .i_tlp_cmd      (tlp_upd),
       .o_tlp_ready    (tlp_upd_ready),
@@ -406,14 +455,11 @@ module sgn_top
       .i_prof           (prof),
       .i_aid_l1         (aid_l1),
       .i_aid_l5         (aid_l5),
-      .i_edge_valid     (1'b0),
-      .i_edge           ('0),
-      // verilator lint_off PINCONNECTEMPTY
-      // The loop reports are for the lock monitor, which is not built yet.
-      .o_rep_valid      (),
-      .o_rep            (),
-      // verilator lint_on PINCONNECTEMPTY
-      .o_lock           (lock)
+      .i_edge_valid     (edge_valid),
+      .i_edge           (edge_data),
+      .o_rep_valid      (rep_valid),
+      .o_rep            (rep),
+      .o_lock           (mode)
   );
 
   // MEASUREMENT LATCH
@@ -454,12 +500,9 @@ module sgn_top
       .i_col_ev_valid(col_ev_valid),
       .i_col_ev      (col_ev),
       .o_col_ev_ready(col_ev_ready),
-      .i_rs_ev_valid (1'b0),
-      .i_rs_ev       ('0),
-      // verilator lint_off PINCONNECTEMPTY
-      // The recovery sequencer is not connected yet.
-      .o_rs_ev_ready (),
-      // verilator lint_on PINCONNECTEMPTY
+      .i_rs_ev_valid (rs_ev_valid),
+      .i_rs_ev       (rs_ev),
+      .o_rs_ev_ready (rs_ev_ready),
       .i_cfg         (dma_cfg),
       .o_status      (dma_status),
       .o_rec_pulse   (rec_pulse),
@@ -498,6 +541,8 @@ module sgn_top
     irq_set[IRQ_AGC] = agc_done;
     irq_set[IRQ_ACQ_DONE] = acq_done_pulse;
     irq_set[IRQ_ACQ_FULL] = acq_full_pulse;
+    irq_set[IRQ_LOSS] = loss_pulse;
+    irq_set[IRQ_RECOVERY] = recovery_pulse;
   end
 
   // REGISTERS
@@ -550,28 +595,25 @@ module sgn_top
       .o_acq_push_job    (acq_push_job),
       .i_acq_status      (acq_status),
       .i_acq_last_rec    (acq_last_rec),
-      // verilator lint_off PINCONNECTEMPTY
-      // The lock monitor and the recovery sequencer are not built yet.
-      .o_lock_we         (),
-      .o_lock_ch         (),
-      .o_lock_cfg        (),
-      .o_lock_start      (),
-      .o_lprof_we        (),
-      .o_lprof_idx       (),
-      .o_lprof           (),
-      .o_xc_cfg          (),
-      .o_xc_clear        (),
-      .o_lock_stall      (),
-      .o_rec_cfg         (),
-      .o_tmpl_we         (),
-      .o_tmpl_idx        (),
-      .o_tmpl            (),
-      // verilator lint_on PINCONNECTEMPTY
+      .o_lock_we         (lock_we),
+      .o_lock_ch         (lock_ch),
+      .o_lock_cfg        (lock_cfg),
+      .o_lock_start      (lock_start),
+      .o_lprof_we        (lprof_we),
+      .o_lprof_idx       (lprof_idx),
+      .o_lprof           (lprof),
+      .o_xc_cfg          (xc_cfg),
+      .o_xc_clear        (xc_clear),
+      .o_lock_stall      (lock_stall),
+      .o_rec_cfg         (rec_cfg),
+      .o_tmpl_we         (tmpl_we),
+      .o_tmpl_idx        (tmpl_idx),
+      .o_tmpl            (tmpl),
       .i_lock            (lock),
-      .i_lock_drop       ('0),
-      .i_rec_ev_drop     ('0),
-      .i_rec_req_map     ('0),
-      .i_rec_wait_map    ('0),
+      .i_lock_drop       (lock_drop),
+      .i_rec_ev_drop     (rec_ev_drop),
+      .i_rec_req_map     (rec_req_map),
+      .i_rec_wait_map    (rec_wait_map),
       .o_dma_cfg         (dma_cfg),
       .i_sample_idx      (sample_idx),
       .i_gap_count       (gap_count),
@@ -583,13 +625,13 @@ module sgn_top
       .i_agc_seq         (agc_seq),
       .i_dma_status      (dma_status),
       .i_irq_set         (irq_set),
-      .o_irq             (o_irq)
+      .o_irq             (o_irq),
+      .o_stalled         (stalled)
   );
 
   // ACQUISITION ENGINE
   // A host ASSIGN, ARM or STOP accepted for a channel clears its narrow
-  // request. The recovery sequencer that would raise narrow requests is not
-  // built, so the request input is held idle.
+  // request and the sequencer's requests for it.
   assign acq_clear_valid = host_valid && host_ready &&
       ((host_cmd.op == CMD_ASSIGN) || (host_cmd.op == CMD_ARM) || (host_cmd.op == CMD_STOP));
 
@@ -606,8 +648,8 @@ module sgn_top
       .i_push       (acq_push),
       .i_push_job   (acq_push_job),
       .i_ch_state   (ch_state),
-      .i_req_valid  (1'b0),
-      .i_req        ('0),
+      .i_req_valid  (acq_req_valid),
+      .i_req        (acq_req),
       .i_clear_valid(acq_clear_valid),
       .i_clear_ch   (host_cmd.ch),
       .o_cram_rd    (acq_cram_rd),
@@ -625,6 +667,110 @@ module sgn_top
       .o_status     (acq_status),
       .o_done_pulse (acq_done_pulse),
       .o_full_pulse (acq_full_pulse)
+  );
+
+  // LOCK MONITOR
+  // The lock monitor and the sequencer see every command RAM write of a
+  // configuration, arm or update group, with the fields they keep.
+  assign snoop_upd = cram_valid && (cram_sel == CRAM_UPD);
+  assign snoop_carr_rate = (cram_sel == CRAM_UPD) ? cram_upd.carr_rate : cram_arm.carr_rate;
+
+  sgn_lock_mon u_lock_mon (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_rep_valid       (rep_valid),
+      .i_rep             (rep),
+      .i_cfg_we          (lock_we),
+      .i_cfg_ch          (lock_ch),
+      .i_cfg             (lock_cfg),
+      .i_prof_we         (lprof_we),
+      .i_prof_idx        (lprof_idx),
+      .i_prof            (lprof),
+      .i_xc_cfg          (xc_cfg),
+      .i_xc_clear        (xc_clear),
+      .i_stall           (stalled),
+      .i_stall_limit     (lock_stall),
+      .i_loop_we         (loop_we),
+      .i_loop_ch         (loop_ch),
+      .i_snoop_cfg       (snoop_cfg),
+      .i_snoop_arm       (snoop_arm),
+      .i_snoop_upd       (snoop_upd),
+      .i_snoop_ch        (snoop_ch),
+      .i_snoop_band      (cram_cfg.band),
+      .i_snoop_sec_len_m1(cram_cfg.sec_len_m1),
+      .i_snoop_sec_code  (cram_cfg.sec_code),
+      .i_snoop_carr_rate (snoop_carr_rate),
+      .i_snoop_arm_epoch (cram_arm.epoch),
+      .i_snoop_arm_sec   (cram_arm.sec_idx),
+      .i_mode            (mode),
+      .o_lock            (lock),
+      .o_edge_valid      (edge_valid),
+      .o_edge            (edge_data),
+      .o_act_valid       (act_valid),
+      .o_act             (act),
+      .i_act_ready       (act_ready),
+      .o_stall_loss      (stall_loss),
+      .i_peek_valid      (peek_req),
+      .i_peek_ch         (peek_ch),
+      .o_peek_ready      (peek_ready),
+      .o_peek_valid      (peek_valid),
+      .o_peek            (peek),
+      .o_drop_count      (lock_drop)
+  );
+
+  // RECOVERY SEQUENCER
+  sgn_recovery_seq u_recovery_seq (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (rec_cfg),
+      .i_tmpl_we       (tmpl_we),
+      .i_tmpl_idx      (tmpl_idx),
+      .i_tmpl          (tmpl),
+      .i_lock_we       (lock_we),
+      .i_lock_ch       (lock_ch),
+      .i_lock_cfg      (lock_cfg),
+      .i_lock_start    (lock_start),
+      .i_prof_we       (lprof_we),
+      .i_prof_idx      (lprof_idx),
+      .i_prof          (lprof),
+      .i_acq_if        (acq_cfg.if_rate),
+      .i_aid_l5        (aid_l5),
+      .i_host_clear    (acq_clear_valid),
+      .i_host_clear_ch (host_cmd.ch),
+      .i_ch_state      (ch_state),
+      .i_lock          (lock),
+      .i_act_valid     (act_valid),
+      .i_act           (act),
+      .o_act_ready     (act_ready),
+      .i_stall_loss    (stall_loss),
+      .o_peek_valid    (peek_req),
+      .o_peek_ch       (peek_ch),
+      .i_peek_ready    (peek_ready),
+      .i_peek_valid    (peek_valid),
+      .i_peek          (peek),
+      .i_snoop_cfg     (snoop_cfg),
+      .i_snoop_ch      (snoop_ch),
+      .i_snoop_chan_cfg(cram_cfg),
+      .i_acq_rec_valid (acq_rec_valid),
+      .i_acq_rec       (acq_rec),
+      .i_acq_rec_pop   (acq_rec_pop),
+      .i_sample_idx    (sample_idx),
+      .o_req_valid     (acq_req_valid),
+      .o_req           (acq_req),
+      .i_arm_valid     (acq_arm_valid),
+      .i_arm           (acq_arm),
+      .o_arm_ready     (acq_arm_ready),
+      .o_seq_valid     (seq_valid),
+      .o_seq_cmd       (seq_cmd),
+      .i_seq_ready     (seq_ready),
+      .o_ev_valid      (rs_ev_valid),
+      .o_ev            (rs_ev),
+      .i_ev_ready      (rs_ev_ready),
+      .o_loss_pulse    (loss_pulse),
+      .o_recovery_pulse(recovery_pulse),
+      .o_req_map       (rec_req_map),
+      .o_wait_map      (rec_wait_map),
+      .o_ev_drop       (rec_ev_drop)
   );
 
 endmodule
