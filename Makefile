@@ -27,7 +27,7 @@ endef
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-.PHONY: all test lint elab mutants synth timing pnr timing-engine timing-tlp timing-acq $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS))
+.PHONY: all test lint elab mutants synth timing pnr timing-engine timing-tlp timing-acq timing-lock timing-recovery $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS))
 all: lint elab test
 
 # LINT
@@ -124,6 +124,14 @@ timing-tlp:
 # placement (STAGE=place) does not complete, see the known issues.
 timing-acq:
 	bash syn/unit_timing.sh acq $(BUILD)/timing_acq $(STAGE)
+
+# The lock monitor alone at the slow corner, the same way.
+timing-lock:
+	bash syn/unit_timing.sh lock $(BUILD)/timing_lock $(STAGE)
+
+# The recovery sequencer alone at the slow corner, the same way.
+timing-recovery:
+	bash syn/unit_timing.sh recovery $(BUILD)/timing_recovery $(STAGE)
 
 synth:
 	test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
