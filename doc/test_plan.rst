@@ -513,6 +513,137 @@ Hz off its Doppler, where a Costas PLL and the cross-dot FLL over 1 ms see
 nothing. The initial errors of the loop tests are therefore nominal, within
 a sample of the estimate.
 
+Top-level lock and recovery tests
+---------------------------------
+
+These tests run the lock monitor, the recovery sequencer and the acquisition
+engine around real channels, from a blocked or misleading signal to the
+event records, commands and narrow jobs that follow. A top-level run costs
+about 11 s of wall time per millisecond of sample time, so each run is kept
+to about 40 ms and the lock settings are shortened to fit:
+
+* Lock profile 0 (1 ms epochs): outage windows of two reports (``out_w``
+  2), lost after two low windows (``out_n`` 2), ``out_th`` 96, so a window is
+  low when its mean prompt power is below three times the noise tap's,
+  ``nf_k`` 4 and a hold-off of at most four windows. Profile 1 (E1, 4 ms)
+  has ``out_n`` 3, a hold-off of two windows and ``cn0_bias`` 96. At 36
+  dB-Hz a window of two reports is low once in six, so the channels near
+  that level take profile 2, with windows of four reports, ``out_n`` 3 and a
+  threshold of 1.5 times the noise per report (low once in 700 windows).
+* Side-peak windows of two reports with ``sp_n`` 2, and a ``slew`` of half a
+  chip over one epoch.
+* Data bits of one epoch with ``bit_len`` 1 where only the bits matter, so
+  bit sync comes at the first report in PLL mode. The partner test needs the
+  bit position, so its L1 bits last 5 epochs and alternate.
+* Cross-correlation windows of 8 bits (``XC_LEN`` 8, ``XC_HI`` 8, ``XC_LO``
+  0, ``XC_WINDOWS`` 3). ``XC_GAP`` is 0 because a data channel with
+  ``bit_len`` 1 reads C/N0 0, and ``XC_TOL`` is 40 Hz.
+* Requeue template 0: a C/A search of two frames of 4,096 points (K 2) over
+  5 bins of 250 Hz, 9 bins for warm searches, ``max_narrow`` 2.
+
+The loop profiles are those of the loop tests, with profile 5 added for L5
+hand-off (profile 4 with the DLL gain of profile 1). Channels start from the
+truth within 0.02 chip and 2 Hz unless the scenario says otherwise.
+
+The checker does not compare these records with a model, because the lock
+monitor and the sequencer close the loop over the loop processor. It holds
+them instead to the event table and to the scenario. Every event record must
+carry a known code, a channel and an argument of the form the table gives,
+with its reserved bits zero, and there must be no gap, stall or lost-dump
+event. Every correlator record must belong to a run that an arm started: a
+host ``ARM``, an acquisition record with ``ARMED`` (tag plus one) or an
+``EV_PARTNER_START`` (tag plus one). Within a run only the first record
+carries ``first``, the epoch count steps by one, no sample is flagged, and
+consecutive dumps lie one code period apart within 8 samples, or a chip more
+for a slewed epoch. Sequence numbers must have no gap. The testbench reads
+``CH_STATE``, ``LOCK_STATE``, ``REC_REQ``, ``REC_WAIT``, ``ACQ_REQ`` and
+``IRQ_STATUS`` at each step, and at the end ``LOCK_DROP`` and
+``REC_EVENT_DROP`` must be 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - scenario
+     - checks
+   * - ``test-top_lock_outage``
+     - A C/A channel at 50 dB-Hz with recovery enabled and the acquisition
+       engine on. The satellite is blocked from 7 to 15 ms.
+     - One ``EV_LOSS`` (outage) at the dump sample of a report inside the
+       blockage, then a ``STOP`` (``CH_STATE``), the ``LOSS`` status and a
+       wait in ``REC_WAIT``. One narrow record per ``EV_REQUEUE``, each with
+       the template's identifier, K and bin count and the tag after the stop.
+       The failure count steps from 0, warm from ``max_narrow`` on, and the
+       first requeue carries the tag of the report. Jobs on blocked data fail,
+       the one on data after the blockage detects and arms, then
+       ``EV_REACQUIRED`` and the ``RECOVERY`` status. The new run's first
+       dump lies a whole number of periods after the record's target, with
+       the epoch count of the catch-up. Code lock under the new tag, and the
+       prompt over ten times the noise tap in its last records.
+   * - ``test-top_lock_boc``
+     - An E1 BOC(1,1) memory code at 50 dB-Hz, 4 ms epochs, armed half a chip
+       late with ``half_wide`` 128, so the prompt sits on a side peak and the
+       very-early tap on the main peak.
+     - ``EV_FALSE_LOCK`` kind 1 with direction 1 at the second report, which
+       ends the first side-peak window, and the first two records show the
+       side peak. ``EV_RECENTER`` (advance) follows, exactly the epoch two
+       after the report is slewed, the tag does not change, and the last
+       three records have the prompt above both very-early and very-late.
+   * - ``test-top_lock_xcorr``
+     - A strong C/A satellite S at 56 dB-Hz in the strong table, a genuine
+       satellite W at 36 dB-Hz and the same Doppler whose data bits share a
+       run of ten with S, and a false channel X whose memory code is S's code
+       moved by 20 chips with 460 of 1,023 chips flipped, so it tracks S
+       about 20 dB down. The acquisition engine is off.
+     - ``EV_FALSE_LOCK`` kind 2 naming S, at a report of X, and the 24 bits
+       of X before that report (a weak bit is compared one bit late) all
+       agree, or all differ, with those of S. Then
+       ``EV_REQUEUE`` (count 0), the stop, and X's request waiting in
+       ``REC_WAIT`` and ``ACQ_REQ``. No event for S or W, both keep running,
+       and W tracks to the end.
+   * - ``test-top_lock_partner``
+     - An L1 C/A channel with bit sync on 5-epoch bits (``bit_len`` 5), and
+       its L5 signal 0.8 L5 chip later with a 5-chip secondary code and no
+       data, so the L1 bit position is the L5 secondary index as it is for
+       20-epoch bits and NH10. LOCK with ``start`` and a code offset of -0.75
+       chip starts the L5 channel (pilot set, so the secondary sync runs). A
+       second L5 channel is armed by the host with its secondary index three
+       off.
+     - One ``EV_PARTNER_START`` naming the L1 channel, the ``RECOVERY``
+       status, ``CH_STATE`` armed under the next tag. The first L5 record is
+       ``first`` and ``slewed`` and ends the epoch of the same count as an
+       L1 record, 4.5 samples later for the code offset. The two records
+       before any loop update have the prompt above the late taps. No
+       ``EV_SEC_SYNC`` and no sign flip of the prompt over the last ten
+       records, so the arm's secondary index is right; code lock and
+       secondary sync at the end. The second L5 channel gives one
+       ``EV_SEC_SYNC`` with the true index of the epoch two after its
+       report, that epoch alone is slewed, and its prompt then keeps its
+       sign. No loss on any channel.
+   * - ``test-top_lock_race``
+     - Two C/A channels lost in a blockage while the acquisition engine is
+       off. A is reassigned while its narrow request waits. The engine is
+       enabled, and B is reassigned while its job waits for samples of a sky
+       where B's old satellite is back.
+     - A's request and wait are cleared by its reassignment, and B's wait by
+       its own while the job still runs. The only narrow record is B's,
+       ``STALE`` and not ``ARMED`` though ``DETECTED``. No ``EV_REACQUIRED``,
+       no ``RECOVERY`` status, no record under a tag that no host arm gave,
+       both channels end under their host tags with code lock, and the
+       prompt is over ten times the noise tap.
+
+The secondary index set by an offset is also checked bit for bit in the
+engine testbench (case ``sec_set`` of ``test-engine``: on time with and
+without a rate, late, the last index so that the next epoch wraps, two in
+turn, and one replaced by an offset without ``sec_set``) and in
+``test-model_xcheck``.
+
+What these runs do not check: the records are not compared bit for bit with
+a model, the narrow records are not compared with the acquisition model, the
+partner arm's fields are seen only through its first dump, and the C/N0 and
+phase-lock values are not checked, because the data channels have
+``bit_len`` 1 or too few bits for an estimate.
+
 Loop processor testbench
 ------------------------
 
@@ -686,6 +817,616 @@ of 1,500 closes of channels 3, 7 and 13 in the coherent case had a frequency
 error). The tracking profile is designed for 20-epoch intervals, so no
 pull-in check is run at a coherent length of 1.
 
+The ``edge_port`` case of ``make test-tlp`` drives the edge input of the
+loop processor. Seven channels run with no edge for 300 epochs, so every
+epoch closes an interval of one. Then one gets an edge of its tag, one an
+edge of an older tag, one an edge followed by a ``LOOP`` command, one two
+edges before its next dump (the second a different bit edge), one an edge 3
+cycles after its dump was taken, one an edge followed by a tag change, and
+one an edge during its dump and a ``LOOP`` command with another edge before
+the next. Besides the bit-exact comparison, every close from one interval
+later must end a 20-epoch interval from the edge that should have been
+used, and the channels whose edge was dropped must keep closing every epoch.
+
+Lock monitor testbench
+----------------------
+
+``sgn_lock_mon`` has a testbench of its own (``dv/lock``), because its
+per-channel state is hard to reach through the loop processor. No loop
+processor runs there. ``dv/lock/lock_cases.py`` writes the reports
+directly: the raw prompt with the data bit or the secondary code against the
+engine's replica index, the six tap powers ``(I^2 + Q^2) >> 16`` of taps with
+Gaussian noise at a chosen C/N0 (2 LSB per sample and component, carrier
+table gain 7.07), the loop mode, the flags, and closes with a phase error.
+The pilot streams follow the index corrections that their ``SEC_SET``
+actions ask for, two epochs later.
+
+The testbench ``dv/lock/tb_lock_mon.sv`` reads a case file of commands:
+reports (at least 80 cycles apart, runs of them exactly 80 apart), ``LOCK``,
+``LPROF_CMD`` and ``LOOP`` commands, cross-correlation settings with their
+clear pulses, snooped writes, mode array entries, stall levels and
+``LOCK_STALL``, holds of the sequencer and peeks. It takes actions with random
+backpressure, asks random peeks between reports, and logs every input with
+the cycle it was sampled in and every output: actions as they are taken,
+edges, stall loss maps, each change of a register-array entry, peek answers
+and ``LOCK_DROP``. It checks that an offered action stays unchanged until
+taken, that the stall loss map is a one-cycle pulse, that every peek takes
+the same number of cycles and that no output is unknown.
+``dv/lock/check_lock.py`` replays the logged inputs through the model
+(``dv/model/sgn_lock.py``) and requires, bit for bit and in order, every
+action, edge and stall loss map, the sequence of values of every
+register-array entry, the final ``LOCK_DROP`` and every peek made at a quiet
+point. A ``LOCK_DROP`` count outside a hold must fall within 80 cycles of a
+report, which the model then leaves out; counts during a hold are action
+drops, and the model keeps the first eight actions of a hold. Each edge must
+leave after the register-array changes of the channel's earlier reports and
+no later than the first change from its own report on, and each action after
+the changes of earlier reports, which checks that a held secondary edge
+waits for epoch r + 2.
+
+The specification leaves the processing time free, so every input that the
+model applies between two reports comes when the reports it must not
+overlap are 20,000 cycles old: a channel's ``LOCK`` settings, ``LOOP``
+commands, mode array entry, snooped configuration and arm after the
+channel's own last report, and profiles, cross-correlation settings, stall
+clears, holds and carrier rates of table channels after every report. The checker confirms this from
+the log. The testbench therefore assumes that a report is processed within
+20,000 cycles of its arrival (64 reports of about 300 cycles each).
+
+The model reads the specification as follows where it leaves a choice:
+
+* within a report the steps run in the order of the specification's
+  sections, so the noise floor is updated before the window test, the
+  secondary search comes before the side-peak window (a report that raises
+  ``SEC_SET`` counts into no window), and a loss and a C/N0 estimate in one
+  report leave C/N0 not valid;
+* an estimate of a lost channel still sets C/N0 (not valid) and the
+  phase-lock flag, since only C/N0 valid is excepted;
+* a ``first`` report clears the window sums but not the count of reports in
+  the window, which still counts from the reinitialization, and it leaves
+  the code-lock flag;
+* bit sync is decided when a bin increments. The pilot NWPR interval and
+  the replica index at the reinitialization take the epoch difference
+  modulo 2^16 first, and a pilot interval counts epochs from the first
+  report after sync;
+* a data channel with B = 1 gets C/N0 0 with C/N0 valid from its estimates;
+* the cross-correlation test uses the register array as it stands before
+  the report's entry is written, for the weak channel too. After a hit every
+  pair count of the weak channel is zero and the lowest entry that hit is
+  reported, and ``|d - k * h| < h / 2`` is exact;
+* a reinitialization clears the channel's pair counts and previous bit as a
+  weak channel, and an edge it had still to send;
+* a held secondary edge goes before an edge asked for again by a ``LOOP``
+  command in the same report;
+* the peek shows the last report with ``skip`` clear under the current tag,
+  with the sync flag, phase and length as they were after that report (the
+  phase is compared only with sync);
+* the mode bits of an entry are taken from the mode array when the entry is
+  written, and a stall that stays past ``LOCK_STALL`` clears once.
+
+A profile that channels use is rewritten only in its thresholds, and a
+channel's bit length, pilot flag and secondary code change only with a new
+tag, because the specification does not say how a window, interval or
+histogram already under way meets a new length. Pilot NWPR intervals stay
+clear of the epoch wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - checks
+     - target
+   * - reinit
+     - Reinitialization by the first report and by tag changes mid-stream
+       (with and without ``first``, back to an older tag), a channel that
+       reports with no settings or snoops, peeks before and after. The new
+       tags must show in the register array.
+     - ``test-lock_mon``
+   * - first
+     - ``first`` without a tag change: after an outage loss, twice in a
+       row, and mid-window during a hold-off with the very-early tap above
+       the prompt. Exactly one loss, and code lock again at the end.
+     - ``test-lock_mon``
+   * - noise_floor
+     - ``nf_k`` 0, 1, 5 and 15 with the count past 255, windows tested at
+       about the prompt-to-noise ratio of 40 dB-Hz, and steps of the noise
+       tap by 1.6 and 0.5. With ``nf_k`` 5 the raised floor must lead to a
+       loss.
+     - ``test-lock_mon``
+   * - outage
+     - Zero signal after the hold-off with ``hold_max``/``out_n`` of 0/0,
+       1/1, 5/4 and 3/2, the hold-off ended by power and, with the
+       very-early tap above the prompt, by ``hold_max``. Exactly one loss
+       per channel, and no code lock after the signal returns. Fixed powers
+       at the edges of the tests: a window sum exactly at the threshold is
+       not low and one below is, and a prompt equal to the very-early tap
+       does not end the hold-off.
+     - ``test-lock_mon``
+   * - bitsync
+     - Data bits every 20 epochs with the edge at a random bin, skips and
+       FLL-assisted reports, C/N0 38 and 45 dB-Hz, B = 1 (C/N0 must read 0),
+       B = 4 and B = 20 across the epoch wrap, and an edge that alternates
+       between two bins until the histogram reaches 63 and is cleared. Every
+       edge must be a true bit edge.
+     - ``test-lock_mon``
+   * - secsync
+     - Pilots with codes of 4, 20, 25 and 100 chips, a random true phase
+       and arm index, d = 0, skips, a code whose shift by two is its
+       inverse (the lowest offset wins), and a jump of exactly S epochs
+       after a shorter one. Every edge must have corrected index 0 and every
+       ``SEC_SET`` the true index of the report epoch plus 2; the stopped
+       channel sends no edge.
+     - ``test-lock_mon``
+   * - cn0
+     - NWPR at 30, 35, 40, 45 and 50 dB-Hz (data, M = 20) and 35 and 45
+       dB-Hz (pilots, M = 20), each within 2 dB; a phase 60 degrees off
+       (no phase lock); a noiseless negative prompt (B' <= 0, C/N0 255) and
+       a zero prompt (A <= 0, C/N0 0); closes with phase errors at and past
+       ``slip_th``, -32768, and in FLL-assisted mode.
+     - ``test-lock_mon``
+   * - sidepeak
+     - BOC channels with the side peak early and late, at the window size
+       of 0, equal very-early and very-late sums (retard), a centred
+       channel, the test turned off, and skipped reports.
+     - ``test-lock_mon``
+   * - settings
+     - ``LOCK`` between reports: another profile with the recovery fields,
+       the side-peak test on and off, a profile that declares an outage,
+       and a new bit length with a new tag.
+     - ``test-lock_mon``
+   * - stall
+     - A stall in the background and one alone, both shorter than
+       ``LOCK_STALL``, a clear with five channels in code lock and one in
+       hold-off (the loss map must hold the five), a clear with none, and
+       ``LOCK_STALL`` 0 with a long stall. The lost channels must not regain
+       code lock, and a new tag must.
+     - ``test-lock_mon``
+   * - rep_overflow
+     - Ten pilots with a code of 128 and no signal, reports 80 cycles apart.
+       The search tries one offset per cycle, so reports must be dropped
+       and counted.
+     - ``test-lock_mon``
+   * - act_overflow
+     - Twelve channels raise a side peak each during a hold, past the
+       spacing of their previous ones: ``LOCK_DROP`` must be 4. Then 20%
+       backpressure.
+     - ``test-lock_mon``
+   * - xcorr_same
+     - A weak channel (32 dB-Hz) on the bits of a strong one (46 dB-Hz),
+       default settings and a C/N0 gap of 10 dB. Exactly one ``XCORR``,
+       between 768 and 850 bits after the start.
+     - ``test-lock_mon``
+   * - xcorr_genuine
+     - A weak channel at 30 dB-Hz and the strong channel's Doppler whose
+       bits equal the strong ones for 60 bits in every 300 and are
+       otherwise independent, 1,560 bits with the default settings. No
+       ``XCORR``.
+     - ``test-lock_mon``
+   * - xcorr_offset
+     - Eight pairs on the L1 table and three on the L5 table, windows of
+       16 bits (14 and 2) and 4 windows. The weak
+       bit is compared one bit late, so with weak bits ending 1 sample,
+       25,000 samples, 3 epochs, and 9 epochs and 40,000 samples after the
+       strong ones, or 20,000 samples before, the strong bit is bit 1 of the
+       history, and with the strong stream 30 epochs ahead in processing
+       order bit 2: all must be found. Weak bits 10.5 epochs after (the
+       nearest strong bit is the wrong one) and a strong stream 50 epochs
+       ahead (bit 3) must not. On the L5 table, weak bits exactly half a bit
+       after must not be found, one sample less must, and so must inverted
+       weak bits.
+     - ``test-lock_mon``
+   * - xcorr_lead
+     - Weak bits that end 1, 20,000 and 61,000 samples before the strong
+       bits they copy, with the reports in dump order (the false lock of
+       DR-08). All must be found.
+     - ``test-lock_mon``
+   * - xcorr_doppler
+     - Doppler modulo 1 kHz with a 5 Hz tolerance: offsets of 0, 1 kHz,
+       -2 kHz plus the tolerance and -3 kHz minus it (L5 table) are found,
+       500 Hz and 1 kHz plus the tolerance plus one are not, nor is a weak
+       channel only 5 dB below the strong one. Then a table write restarts
+       the history of a strong stream 30 epochs ahead, whose weak channel
+       needs bit 2, and moves another entry, whose strong bits are then not
+       valid at some bit ends (FLL-assisted mode). Last, a strong and a weak
+       channel take new tags.
+     - ``test-lock_mon``
+   * - xcorr_wrap
+     - Carrier rates across the 32-bit wrap with no modulus at and one below
+       the tolerance, a modulus whose inverse is one too small, and inverted
+       weak bits with ``XC_LO`` 0. Then strong channels that take a new tag,
+       with ``XC_GAP`` 0 and a weak channel without a C/N0 estimate, so the
+       pair is tested as soon as the strong history restarts: bits of 20
+       epochs, and bits of one epoch (``XC_BIT`` 61,380), whose first bit
+       under the new tag is valid.
+     - ``test-lock_mon``
+   * - resend
+     - ``LOOP`` commands to synced channels: B of 20, 1 and 4 (across the
+       epoch wrap), pilots with codes of 4, 25 and 100, two commands to one
+       channel, and one followed by a new tag. Each command gives exactly
+       one edge at the channel's next report, except the one before the new
+       tag. ``LOOP`` commands to channels without sync (bitsync, secsync)
+       give none.
+     - ``test-lock_mon``
+   * - order
+     - Two actions from one report: a weak BOC channel that hits at every
+       bit and raises a side peak every third report, a BOC channel whose
+       outage and side-peak windows end together at its loss, and a pilot
+       whose loss and ``SEC_SET`` come from its fourth report. They must
+       leave as side peak then cross-correlation, loss then side peak, and
+       loss then secondary index.
+     - ``test-lock_mon``
+   * - saturation
+     - A noiseless pilot prompt at full scale with the quadrature slightly
+       smaller, 200 intervals of 20 per estimate: ANB saturates at 2^51 - 1
+       and AND does not, so with ``pli_th`` 1 the phase-lock flag must be
+       set (256 AND is 3.16e15, ANB 2.25e15), and C/N0 must read 255.
+     - ``test-lock_mon``
+   * - random
+     - Channels that start, pause, change their settings, mode array entry
+       and rate, get ``LOOP`` commands, and restart with new tags; random
+       profiles, flags, lost epochs, ``first``, FLL stretches, phase errors,
+       BOC, pilots, a pair on shared bits, profile and table writes,
+       background stalls, stall clears, holds, random and strict peeks and
+       backpressure. Seeds 1 to 4.
+     - ``test-lock_mon``
+
+``make test-lock_model`` runs the ``expect`` lines of every case above on
+the model alone, with the testbench's timing, so the stimulus and the model
+can be checked without the design.
+
+Not tested: the rows of "Where requests meet" that involve the lock
+monitor (a ``LOCK`` or ``LOOP`` command while the channel's report is
+processed, ``LPROF_CMD`` to a profile in use, an ``XC_TABLE_*`` write during
+a bit event, a stall clear at the end of a report), because the testbench
+applies such inputs only at quiet points; profile writes that change a
+window, interval or histogram length under a running channel; pilot NWPR
+intervals across the epoch wrap; runs longer than 65,536 epochs; and the
+saturation of ``AND`` and ``AWB``. A peek made while reports flow is only
+checked against the reports that may be the last one processed.
+
+``make lock_model_mutants`` (not a test) measures what the suite can tell
+apart. It changes one rule at a time in a copy of the model (comparisons one
+off, steps reordered, widths, the one-bit-late comparison, the spacing of
+offsets, the held edge, the edge sent again, the mode merge, the stall
+clear, the queue size) and replays the logs of the last ``make
+test-lock_mon`` through each copy. 59 of its 62 changes are noticed. The
+other three cannot be: no report raises both a cross-correlation and a
+secondary index (a pilot has no bit events), no case sends a ``LOOP``
+command while a secondary edge is held, and the absolute and the advanced
+bit position differ only 65,536 epochs after a reinitialization.
+
+Lock targets and recovery harness
+---------------------------------
+
+The lock targets and the recovery flows run in one closed-loop harness
+(``dv/lock_loop``). ``sgn_tlp``, ``sgn_lock_mon`` and ``sgn_recovery_seq``
+are connected as in the microarchitecture note: the loop reports and the mode
+array go to the lock monitor, its edges to the loop processor and the
+sequencer, and its actions, register array and peek port to the sequencer.
+The testbench ``tb_lock_loop.sv`` plays the command arbiter, the acquisition
+engine and the record writer, and ``+test`` selects one of the four tests
+in ``lock_loop_tests.svh``.
+
+Channel model
+~~~~~~~~~~~~~
+
+The channels are those of the loop processor testbench, extended by a
+subclass in ``dv/lock_loop/lock_tb_pkg.sv``:
+
+* an outage, which scales the signal of a dump by the part of its epoch that
+  lies outside the outage interval;
+* BOC(1,1), with the correlation ``R(t) = 1 - 3|t|`` up to half a chip,
+  ``|t| - 1`` up to one chip and 0 beyond. The noise of a tap is weighted +1
+  over the first half of its chip and -1 over the second, so two taps share
+  the noise correlation R of their spacing;
+* the E1 code of 4,092 chips with 4 ms epochs;
+* secondary chips, taken as the chip of the true epoch against the index
+  the engine uses, which follows the arm and an ``OFFSET`` with ``sec_set``;
+* the one-epoch code offset of an ``OFFSET`` command and of an arm, with the
+  engine's rule for a late offset and the ``slewed`` flag on its dump;
+* arms from commands with the engine's start rule (the target advances by
+  one period while it lies behind, and the prompt fraction is set at the
+  start sample), and arms placed on a true epoch with a chosen code and
+  frequency error;
+* clean channels, with no noise on the five signal taps and a noise tap of
+  fixed power, for the recovery flows.
+
+The base class in ``dv/tlp/tlp_tb_pkg.sv`` gained virtual hooks for these
+(tap correlation, signal scale, code rate of the epoch, noise gain, noise tap
+and weighted noise segments). At their defaults the model draws the same
+random numbers as before, and ``make test-tlp_jitter`` gives the same
+figures.
+
+Harness
+~~~~~~~
+
+* A round is 1 ms of sample time. The dumps that fall in it are offered in
+  the order of their dump samples, and the round ends once every dump has
+  been reported and nothing has moved for 300 cycles.
+* The arbiter takes one command per cycle, host first, then the sequencer,
+  then the loop processor. It keeps the tag and run bit of every channel
+  (``chan_gen_t``) and discards a sequencer or loop processor command whose
+  tag differs from the channel's. Its group writes are snooped to the three
+  units in the next cycle, and they reach the channel models at the end of
+  the round, which stands for the next read-ahead. A host ``ASSIGN``,
+  ``ARM`` or ``STOP`` gives the host clear in the cycle it is taken.
+* The sequencer port is open in 70 to 80% of the cycles, the writer takes
+  an event in 60 to 100% and the loop processor's updates are taken in 90%.
+* The acquisition model keeps the request map, takes requests round robin,
+  drops a stale one, runs a job for three rounds and answers with the
+  outcome the test gave the channel: an arm on ``i_arm`` and then an
+  ``ARMED`` record, a record without detection, a ``STALE`` record or a
+  ``TIME_LOST`` record. The writer takes a record one to four cycles after
+  it is presented.
+* A presented sequencer command, event or rate update must stay unchanged
+  until it is taken (assertions in the testbench).
+
+The sample index seen by the sequencer is ``(round + 1) x 61,380`` plus a
+sixth of the cycles since the round began. An event that carries the sample
+index when it is raised must lie between the index at its cause (the
+action, record or command taken) and the index at the cycle it leaves.
+
+Settings
+~~~~~~~~
+
+``dv/lock_loop/lock_settings.py`` writes the profiles and templates that
+the testbench loads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - values and reason
+   * - loop profile 0
+     - The C/A tracking profile of ``dv/tlp/tlp_loops.py``, coherent length
+       20 from the bit edge.
+   * - loop profile 1
+     - E1 pilot, closed every 4 ms epoch: second-order PLL of 10 Hz, FLL gain
+       0.3, first-order DLL of 1 Hz with the gain scaled for the BOC slope
+       (``D = 3e / (1 - 3h)``), half spacings of 0.1 chip (E, L) and 0.5 chip
+       (VE, VL). With the update two epochs after the close the loop runs
+       at 12.8 Hz (PLL) and 1.02 Hz (DLL) noise bandwidth.
+   * - loop profile 2
+     - Pilots on C/A timing closed every epoch: ``pll_profile`` of
+       ``tlp_loops.py`` at 10 Hz with a coherent length of 1.
+   * - lock profile 0 (C/A)
+     - ``out_w`` 10, ``out_n`` 3, ``out_th`` 416, ``nf_k`` 8, ``hold_max``
+       10, ``bs_min`` 10, ``bs_gap`` 6, ``nw_m`` 20, ``nw_k`` 50,
+       ``cn0_bias`` 120, ``pli_th`` 128, ``slip_th`` 16,384.
+   * - lock profile 1 (E1)
+     - ``out_w`` 5, ``out_n`` 3, ``out_th`` 400, ``nf_k`` 8, ``hold_max``
+       10, ``sp_w`` 4, ``sp_n`` 3, ``slew`` 8,747 (half a chip over the
+       245,520 samples of an epoch), ``cn0_bias`` 96.
+   * - recovery
+     - ``max_narrow`` 2, ``max_warm`` 1, templates 0 (C/A) and 1 (E1) with
+       distinct values in every field, ``ACQ_IF`` 0x01234567 so that the
+       centre of a narrow job is not the carrier rate itself.
+
+A window of ``out_w`` reports is low when its prompt sum is below
+``out_th / (16 x out_w)`` noise floors per report, 2.6 for profile 0. A 1 ms
+report carries 4.16 noise floors of prompt power at 35 dB-Hz and 11.0 at
+40 dB-Hz. An outage that starts just after a window begins leaves that
+window above the threshold, so without noise the loss comes at most
+``out_w x (out_n + 1)`` = 40 reports after the outage starts. Noise that
+lifts one outage window above the threshold restarts the count, and that
+is the tail beyond 40 ms. A lower threshold gives fewer false losses and a
+longer tail. We chose the settings with ``dv/lock_loop/lock_detector.py``,
+which runs the detector of the specification in NumPy on synthesized tap
+powers (20,000 outages per row, seed 1). The false rate assumes independent
+windows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``out_w``, ``out_n``, ``out_th``
+     - low window at 35 dB-Hz
+     - false losses per 100,000 epochs
+     - mean latency
+     - 99th percentile
+     - latency above 40 ms
+   * - 10, 3, 320
+     - 1.75e-3
+     - 5e-5
+     - 34.1 ms
+     - 52.4 ms
+     - 1.7%
+   * - 10, 3, 400
+     - 1.70e-2
+     - 0.049
+     - 33.3 ms
+     - 38.7 ms
+     - 0.11%
+   * - 10, 3, 416 (chosen)
+     - 2.46e-2
+     - 0.15
+     - 33.1 ms
+     - 38.6 ms
+     - 0.045%
+   * - 9, 3, 360
+     - 2.23e-2
+     - 0.12
+     - 29.9 ms
+     - 34.9 ms
+     - 0.15%
+   * - 8, 4, 320
+     - 2.90e-2
+     - 0.009
+     - 34.6 ms
+     - 39.1 ms
+     - 0.38%
+   * - 12, 2, 480
+     - 1.01e-2
+     - 0.85
+     - 27.9 ms
+     - 34.4 ms
+     - 0.03%
+
+Targets
+~~~~~~~
+
+The targets are the customer's, measured by the RTL runs below with seed 1.
+A channel counts an epoch for the false rate when the lock monitor's
+register array shows code lock under the report's tag, and a channel that
+declares a loss is armed again at the next round.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - run
+     - result
+     - make target
+   * - Loss declared within 40 ms of an outage at 40 dB-Hz.
+     - 60 C/A channels, two outages each at a random sample of an epoch 100
+       to 300 ms after the arm, once the channel has code lock. Recovery is
+       off. Every outage must be declared, no loss may come outside one, and
+       each loss must give ``EV_LOSS``. The latency runs from the outage to
+       the dump sample of the report that raised ``LOSS``.
+     - 120 of 120 declared, worst 39.33 ms, mean 33.30 ms, none outside an
+       outage. Latencies by 2 ms from 26 ms: 1, 21, 23, 22, 23, 26 and 4.
+     - ``test-lock_outage``
+   * - Fewer than one false loss per 100,000 epochs at 35 dB-Hz, over at
+       least 400,000 epochs.
+     - 60 C/A channels for 7,000 ms, recovery off.
+     - 2 losses in 419,232 epochs with code lock (0.48 per 100,000), both
+       with the code within 0.01 chip, so the loops were tracking.
+     - ``test-lock_false``
+   * - A BOC side-peak lock detected and corrected within 100 ms in at least
+       95% of 200 trials.
+     - 50 E1 pilot channels at 40 dB-Hz, four trials each, armed 0.5 to 0.6
+       chip off the main peak, either way. Recovery is on. A trial counts
+       when a ``SIDE_PEAK`` action of its tag came and the code error stays
+       within a quarter chip for the last 20 epochs of the 75, and it is
+       timed from the arm target to the middle of the first of those epochs.
+     - 200 of 200 within 100 ms, every one at 26.0 ms: the action at the
+       fourth report (16 ms), the offset active in the sixth epoch, the first
+       epoch on the main peak the seventh.
+     - ``test-lock_boc``
+
+The specification gives no C/N0 for the side-peak target. We run it at 40
+dB-Hz, the level of the outage target, where every trial is detected at the
+first window.
+
+Recovery flows
+~~~~~~~~~~~~~~
+
+``make test-lock_recovery`` runs every flow below in one simulation, each on
+its own channels, with the expected values computed by the testbench from
+the specification and the channel truth. The flows use clean channels, so a
+loss falls on a known report. An outage planned for window k of an arm
+covers reports ``10k`` on, the hold-off ends at the first window, and every
+``LOSS`` must come at report ``10k + 29`` with the epoch, dump sample and tag
+of that dump. The events, the sequencer commands and the narrow requests of
+a channel are each compared in order, and at the end no channel may wait or
+hold a requeue request, and the ``LOSS`` and ``RECOVERY`` pulses must equal
+the events that set them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flow
+     - checks
+   * - requeue
+     - ``LOSS``, ``EV_LOSS`` with the report's dump sample, a ``STOP`` of the
+       report's tag, and narrow requests after the ``STOP`` is applied: every
+       job field against the template, the channel's ``ASSIGN`` code
+       fields, the centre ``rate(c) - ACQ_IF`` from the arbiter's last
+       carrier rate, every lag, no reuse, and an arm of the channel with the
+       tag after the stop, epoch 0 and secondary index 0. Three results
+       without detection give ``EV_REQUEUE`` with counts 0, 1 and 2, the last
+       with bit 8 and the warm bin count, then ``EV_DROP`` (cause 2). A host
+       job's record of the same tag and a narrow record of another tag come
+       ahead of every result and must change nothing.
+   * - reacquire
+     - A ``TIME_LOST`` result raises the requeue again with count 0. A
+       detection sends the arm through ``i_arm``, which must leave the
+       sequencer port unchanged, and ``EV_REACQUIRED`` follows it. A second
+       outage then starts again from count 0 and ends in ``EV_DROP``.
+   * - stale result
+     - A ``STALE`` result ends the wait with nothing more.
+   * - host clear with a job
+     - A host ``ARM`` while the channel's narrow job runs. The job's record
+       is ``STALE``, and no command, request or event follows.
+   * - host clear with a request
+     - Two losses behind a closed sequencer port, then a host ``ARM`` of
+       each channel, then the port opens. Only the two ``EV_LOSS`` remain: a
+       ``STOP`` already presented is discarded by the arbiter, and no request
+       or other event follows (DR-04).
+   * - stale request
+     - The host re-arms the channel before its losing report reaches the
+       lock monitor. ``EV_LOSS`` carries the old tag, and the request is
+       dropped with no command and no event.
+   * - side peak
+     - E1 channels armed 0.55 chip early and late: ``SIDE_PEAK`` at the fourth
+       report with direction 1 and 2, ``EV_FALSE_LOCK`` (kind 1),
+       ``OFFSET`` at epoch + 2 with ``+slew`` and ``-slew``, ``EV_RECENTER``
+       after it is applied, one slewed dump, and the code within 0.1 chip at
+       the end.
+   * - secondary index
+     - A pilot with a 20-chip secondary code armed with a wrong index:
+       ``SEC_SET`` with the true index of epoch + 2, ``EV_SEC_SYNC`` with it,
+       ``OFFSET`` with rate 0, epoch + 2 and ``sec_set``, and the edge at the
+       epoch whose corrected index is 0, sent at a report of epoch + 2 or
+       later.
+   * - partner starts
+     - ``LOCK`` with ``start`` for partners with bit sync (ratio 1 and 3),
+       an E1 pilot partner (ratio 4), a pilot partner with secondary sync,
+       and a partner locked without sync, and the loss of a tracking L5
+       channel. Every field of the ``ARM`` is computed from the formulas of
+       the specification, with the partner's last report with ``skip`` clear
+       and the arbiter's last carrier rate at the peek, and its sync, bit
+       position or true secondary index from the channel truth.
+       ``EV_PARTNER_START`` must follow the applied ``ARM``, and no ``STOP``
+       may come before it.
+   * - partner not locked
+     - A ``LOCK`` start right after the partner's ``ARM``, and the loss of a
+       running L5 channel whose partner was never armed, must give
+       ``EV_DROP`` (cause 3), the second with a ``STOP``.
+   * - arm priority
+     - Four losses behind a closed port, then an acquisition arm. After the
+       port opens the arm must be the first command taken, or the second
+       when a sequencer command was already presented. The four channels
+       then go through their requeues to ``EV_DROP`` as in the requeue
+       flow.
+   * - event queue
+     - Twelve losses without recovery while the writer takes no event: the
+       first eight ``EV_LOSS`` are delivered in the order of the losses,
+       the sequencer's event drop count grows by four and twelve ``LOSS``
+       pulses come.
+
+Readings of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The tag of ``EV_REQUEUE`` is that of the sequencer's request, so the first
+  requeue after a loss carries the report's tag while its narrow request
+  carries the tag after the ``STOP``. A requeue raised again by a record
+  carries the record's tag.
+* A wait ends with no event once the channel's tag moves on. We do not apply
+  this to the acquisition engine's own arm, whose ``ARMED`` record must still
+  give ``EV_REACQUIRED``, as the Results rule says.
+* ``rate(c)`` and ``rate(p)`` are the last carrier rate the arbiter wrote for
+  the channel, from an arm or a rate update.
+* A command that the sequencer has presented stays until it is taken, so
+  an acquisition arm that comes after it goes next.
+* The ``narrow`` bit of a requested job is not checked, because the
+  specification does not say which unit sets it.
+
+Not covered here: cross-correlation actions, the stall loss map,
+``LOCK_DROP``, gaps, lost dumps and time-lost dumps, which the lock monitor
+testbench drives at its ports. The recovery flows use clean channels, so
+noise reaches them only through the targets. The L5 channels are C/A-timed
+stand-ins assigned to band L5, and a channel started from its partner is not
+tracked afterwards, because its model does not follow L5 rates.
+
+The three units simulate at 20 to 25 us per cycle in Verilator, most of it
+in the sequential logic of the lock monitor and the sequencer, and the loop
+processor needs 80 cycles per dump. The 419,854 reports of
+``make test-lock_false`` therefore take 11 to 15 minutes of one core (673 s
+and 903 s in two runs on the shared machine), above the three minutes a
+test may take. The other
+three take 60 s (outage), 29 s (side peak) and 45 s (recovery). The harness
+build takes 3.5 to 5 minutes with ``-j 2``.
+
 Record writer measurement input
 -------------------------------
 
@@ -853,11 +1594,12 @@ These run without a simulator.
      - The vectorized channel model against a per-sample loop written from
        the interface specification (``dv/model/sgn_channel_ref.py``), over
        260 blocks of random samples on both bands with blanked runs, an exact
-       gap, a gap holding an epoch boundary and a time-lost gap. Eight
+       gap, a gap holding an epoch boundary and a time-lost gap. Nine
        channels cover a rate update and a code offset for one epoch, a late
        update and a late offset, an offset from the arm, a lost dump, a
-       stop, secondary codes, BOC, a memory code, and arm targets before the
-       stream, inside a gap and on the first sample of a block. Every field
+       stop, secondary codes, BOC, a memory code, arm targets before the
+       stream, inside a gap and on the first sample of a block, and offsets
+       that set the secondary index, on time and late. Every field
        of every dump must be equal for seeds 1 to 3, every flag must occur,
        and a spacing one step wider must change the dumps.
      - ``test-model_xcheck``
