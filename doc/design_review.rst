@@ -73,7 +73,10 @@ Findings
        when its tag changes.
      - Engine and arbiter part: ``test-engine`` (``reassign``,
        ``lost_retag``), ``test-top_reassign``, ``test-top_stop``.
-       Sequencer and job part: not built yet
+       Sequencer and job part: ``test-lock_recovery`` (host clear racing a
+       pending requeue and a waiting job, stale requests),
+       ``test-top_lock_race``; lock monitor reinitialization:
+       ``test-lock_mon`` (``reinit``)
    * - DR-05
      - A 4-bit tag wraps within 8 us of host commands, well inside the 42 us
        dump window and a 20-epoch coherent sum, so an old update is accepted.
@@ -92,16 +95,20 @@ Findings
        the partner's epoch count since its edge. The lock monitor runs
        secondary sync, one rotation per cycle, and sends an epoch-tagged
        correction. Pilot atan2 and long sums wait for sync.
-     - Arm part: ``test-engine`` (``arm``, ``secondary``). Partner
-       handoff and secondary sync: not built yet
+     - Arm part: ``test-engine`` (``arm``, ``secondary``, ``sec_set``).
+       Secondary sync: ``test-lock_mon`` (``secsync``, codes of 4, 20, 25
+       and 100). Partner arm: ``test-lock_recovery``,
+       ``test-top_lock_partner``
    * - DR-07
      - A genuine PRN 20 dB below a strong one at the same Doppler. TLM and HOW
        words are common to all GPS satellites, so 29 or more bits agree in a
        row once per subframe and the weak channel is dropped as a
        cross-correlation.
      - high
-     - Agreement is required in three disjoint 32-bit windows in a row.
-     - not built yet
+     - Agreement is required in three disjoint 32-bit windows in a row
+       (24 by default after DR-16).
+     - ``test-lock_mon`` (``xcorr_genuine``, ``xcorr_same``),
+       ``test-top_lock_xcorr`` (shortened windows)
    * - DR-08
      - A false lock W on a strong signal S. Each bit of W ends up to 1 ms
        before the matching bit of S, so W is compared against S shifted by one
@@ -109,7 +116,7 @@ Findings
      - medium
      - Stored bit signs keep the sample index of their bit end, and two bits
        are compared only when their ends lie within half a bit.
-     - not built yet
+     - ``test-lock_mon`` (``xcorr_offset``, ``xcorr_lead``)
    * - DR-09
      - A BOC side peak is found at dump n. The loop update tagged n+1 and the
        re-centring offset from the sequencer go into the same pending slot,
@@ -119,7 +126,8 @@ Findings
      - A separate one-epoch code offset with its own epoch tag, never touched
        by loop updates. The slewed epoch is flagged to the loop processor.
      - ``test-engine`` (``rate_offset``: offset and rate update in one
-       epoch, in one cycle and in different cycles)
+       epoch, in one cycle and in different cycles), ``test-lock_boc``
+       (200 trials), ``test-top_lock_boc``
    * - DR-10
      - The first inverse FFT frame of a bin follows the forward frame that
        fills its reorder bank, so the one-port bank is read and written in
@@ -160,8 +168,10 @@ Findings
      - medium
      - The lock monitor keeps the current C/N0 and flags in a register array
        that the latch copies at the epoch sample.
-     - Snapshot part: ``test-engine`` (``snapshot``). Latch and lock
-       array: not built yet
+     - Snapshot part: ``test-engine`` (``snapshot``). Lock array:
+       ``test-lock_mon`` (every entry change compared). The latch's copy of
+       the lock monitor's fields is not compared at the top level (known
+       issues)
    * - DR-14
      - An L5 channel handed off from L1 with 30 m of ionospheric delay on L1
        starts 0.8 L5 chip late. Its prompt power looks like 25 dB-Hz, the
@@ -172,8 +182,8 @@ Findings
        partner arms. After a start the outage detector is held off until
        prompt power exceeds very-early and very-late or a programmable time
        has passed.
-     - Arm code offset: ``test-engine`` (``arm``). Outage hold-off: not
-       built yet
+     - Arm code offset: ``test-engine`` (``arm``). Outage hold-off:
+       ``test-lock_mon`` (``outage``), ``test-top_lock_partner``
    * - DR-15
      - The root cause of DR-02 seen as requeue storms. Every L5/E5a channel
        is lost after any gap of 9 or more samples, although the gap count is
@@ -207,9 +217,11 @@ built yet are also listed in the known issues.
      - high
      - The cross-correlation test needs agreement in a programmable number of
        consecutive 32-bit windows, 24 by default (768 bits, more than
-       the shared almanac span), and pilots use a constant carrier-phase
-       test instead (architecture note, lock monitoring).
-     - not built yet; rows in the test plan
+       the shared almanac span). A constant carrier-phase test for pilots
+       was planned and is not built, so pilots are not tested (known
+       issues).
+     - ``test-lock_mon`` (``xcorr_genuine``: a shared 60-bit run every 300
+       bits over 1,500 bits is never dropped)
    * - DR-17
      - A channel that was reassigned or stopped is reported with the lock
        flags and C/N0 of the previous satellite.
@@ -217,7 +229,8 @@ built yet are also listed in the known issues.
      - Each entry of the lock register array keeps its generation tag, and an
        entry whose tag differs from the channel's reads as zero C/N0 and
        no lock.
-     - not built yet; rows in the test plan
+     - ``test-lock_mon`` (``reinit``), ``test-lock_recovery`` (a partner
+       that is not locked is dropped)
    * - DR-18
      - Merged gaps in one block can exceed the 8-bit gap advance without
        setting time-lost.
@@ -233,7 +246,8 @@ built yet are also listed in the known issues.
      - A processing-domain stall watchdog marks the next sample time-lost and
        raises ``EV_STALL``. Clearing the lock flags after a long stall
        belongs to the lock monitor.
-     - ``test-top_stall``, ``test-top_stall_index``; lock part not built yet
+     - ``test-top_stall``, ``test-top_stall_index``; lock part:
+       ``test-lock_mon`` (``stall``)
    * - DR-20
      - The point at which a DMA record becomes visible to the host was not
        defined.
@@ -360,3 +374,99 @@ built yet are also listed in the known issues.
      - Channels above 59 count as stale. ``per_aid`` stays unsigned, which is
        listed.
      - none
+
+
+Lock monitor and recovery review
+--------------------------------
+
+The lock monitor and recovery sequencer were specified in detail and then
+reviewed the same way, by a reviewer who read only the requirements, the
+architecture note and the interface specification. Every finding below was
+fixed in the specification before the units were finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 42 8 30 12
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - DR-36
+     - The bit position was taken from the epoch count since the start, so
+       after 65,536 epochs the 16-bit difference wraps and every bit
+       boundary moves by 2^16 mod 20 = 16 epochs. C/N0 of a 45 dB-Hz channel
+       reads about 33 dB-Hz and the bit signs are wrong.
+     - high
+     - The position advances by the epoch step of each report, modulo the
+       bit length.
+     - ``test-lock_mon`` (``saturation``: bit length 20 across the epoch
+       wrap)
+   * - DR-37
+     - A weak false lock whose bits end just before the strong channel's is
+       compared before the matching strong bit is recorded, so about half of
+       real cross-correlation locks are never found.
+     - high
+     - The weak channel compares its previous bit, one bit late.
+     - ``test-lock_mon`` (``xcorr_lead``)
+   * - DR-38
+     - A stall raises a loss for every locked channel at once, and 52 of 60
+       are dropped by the eight-entry action queue and never recovered.
+     - high
+     - Stall losses reach the sequencer as a 60-bit map, outside the queue.
+     - ``test-lock_mon`` (``stall``)
+   * - DR-39
+     - An index correction and a re-center a report apart share the
+       engine's one pending code offset, so one is lost.
+     - medium
+     - After an offset action the lock monitor counts no side-peak window
+       and runs no secondary search until two epochs later.
+     - ``test-lock_mon`` (``order``)
+   * - DR-40
+     - A partner start waits for the partner to lock, with no end, and a
+       waiting request can block the sequencer.
+     - medium
+     - A partner start whose partner is not locked is dropped with
+       ``EV_DROP`` (cause 3).
+     - ``test-lock_recovery``
+   * - DR-41
+     - A host job arms a channel after the sequencer stopped it, the narrow
+       request is dropped as stale, and the wait for its result never ends.
+     - medium
+     - A wait ends when the channel's tag moves, except for the arm of its
+       own narrow job.
+     - not directed (known issues)
+   * - DR-42
+     - The partner's secondary index was derived from a 16-bit epoch
+       difference since its edge and is wrong after 65 s.
+     - medium
+     - The lock monitor keeps each channel's bit or secondary phase, and the
+       sequencer reads it with the partner's last clean report.
+     - ``test-lock_recovery`` (partner arm fields)
+   * - DR-43
+     - The host cannot see the lock monitor's edge, so a ``LOOP`` command
+       after bit sync loses it.
+     - medium
+     - A ``LOOP`` command to a synced channel makes the lock monitor send a
+       recent edge again.
+     - ``test-lock_mon`` (``resend``)
+   * - DR-44
+     - A pilot's edge reaches the loop processor one epoch before its index
+       correction, so a four-quadrant interval closes on a wrongly wiped dump.
+     - low
+     - The edge is held until the corrected epoch.
+     - ``test-lock_mon`` (``secsync``)
+   * - DR-45
+     - A side-peak window still counts the report after a re-center, which
+       can slew twice.
+     - low
+     - As DR-39.
+     - ``test-lock_mon`` (``sidepeak``)
+   * - DR-46
+     - A partner arm taken from a dump that ends a gap is up to 255 samples
+       late.
+     - low
+     - Only reports with no skip flag are used.
+     - ``test-lock_mon`` (peek answers)
+

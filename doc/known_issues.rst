@@ -14,13 +14,6 @@ built and its tests pass.
    * - item
      - reason
      - make target
-   * - Narrow acquisition requests at the top level
-     - The engine takes narrow requests from the recovery sequencer, which is
-       not built, so ``sgn_top`` ties that input off. Requests, their
-       round-robin order, stale drops and the clear by a host ASSIGN, ARM or
-       STOP are tested at the engine's ports by the acquisition testbench; the filter
-       that forms the clear in ``sgn_top`` has no test.
-     - none
    * - Acquisition job that waits for ever
      - A job that waits for fresh samples while counted gaps or time-lost
        gaps keep restarting the resampler never starts, and every job behind
@@ -28,10 +21,12 @@ built and its tests pass.
      - none
    * - Narrow code window and the arm's epoch count
      - A job's code window is given in lags of a capture that the requester
-       cannot know in advance, and it cannot wrap around lag 0. The epoch
-       count and secondary index of the arm refer to a target that the
-       requester cannot predict, so an E1 pilot starts with an arbitrary
-       secondary index until secondary sync exists (DR-28, DR-29).
+       cannot know in advance, and it cannot wrap around lag 0, so the
+       sequencer's requeues search every lag around the last Doppler instead
+       of a window around the last code phase. The epoch count and secondary
+       index of the arm refer to a target that the requester cannot predict,
+       so a requeue arms with both at 0 and an E1 pilot relies on secondary
+       sync to correct the index (DR-28, DR-29).
      - none
    * - Acquisition detection details
      - The second peak uses the lag distance without wrap, so a peak next to
@@ -71,20 +66,53 @@ built and its tests pass.
        level (it needs 16 ms of capture). The FFT flop delay lines are shift
        registers, so about 4,300 flip-flops move on every valid sample.
      - none
-   * - Lock monitor and recovery sequencer
-     - Not built yet, so the loss-of-lock and BOC side-peak targets are not
-       measured. The rules for DR-16, DR-17 and the lock part of DR-19 are in
-       the architecture note and the test plan, without a test. The
-       arbiter's sequencer port carries only the acquisition engine's arms,
-       and the loop processor's reports go nowhere. Until it exists, the lock flags of a
-       measurement record carry the loop mode, and the C/N0 field reads as
-       not valid.
+   * - Run time of the false-loss target
+     - ``make test-lock_false`` needs 400,000 epochs, at 80 cycles per dump
+       in the loop processor, and the loop processor, lock monitor and
+       sequencer simulate at about 20 to 25 us per cycle, so it takes 11 to
+       15 minutes of one core, four to five times the three minutes a test
+       may take.
      - none
-   * - False frequency lock without a lock monitor
-     - A Costas PLL with a 1 ms cross-dot FLL cannot see a 500 Hz error (the
-       data-bit ambiguity of the discriminator). A channel armed that far off
-       settles there and reports PLL mode. Only the lock monitor can catch
-       it.
+   * - Carrier re-centering and false frequency lock
+     - The re-center of the carrier back to FLL pull-in is not built. A
+       Costas PLL with a 1 ms cross-dot FLL cannot see a 500 Hz error (the
+       data-bit ambiguity of the discriminator), and a channel armed that far
+       off settles there in PLL mode. The lock monitor shows it only as a
+       channel without bit sync (no C/N0, no phase lock) and raises no
+       action.
+     - none
+   * - Cross-correlation test of pilot channels
+     - Pilots are never tested for cross-correlation. The planned test of a
+       constant carrier phase relative to the strong channel (DR-16) is not
+       built.
+     - none
+   * - Lock monitor and sequencer readings and limits
+     - The failure count is four bits and saturates, so with ``max_narrow +
+       max_warm`` above 15 a channel is never dropped. A host job pushed
+       after the sequencer stopped a channel arms it with the tag the wait
+       expects, so its wait stays in ``REC_WAIT`` until the next tag move
+       (no wrong event results, DR-41 is not directed). The cross-correlation
+       pair counts are cleared lazily by tag, so 256 reassignments with no
+       bit event in between would keep old counts. Pilots without secondary
+       sync search at every report (up to 135 cycles), so many of them can
+       fill the report queue, which counts drops. A ``LOOP`` command while a
+       pilot's edge is held after an index correction sends no extra edge.
+       The partner arm takes the partner's epoch start from its dump index,
+       so it is exact to half a sample.
+     - none
+   * - Margin of the false-loss target
+     - ``make test-lock_false`` counted 2 losses in 419,232 epochs at
+       35 dB-Hz against the limit of 4.19, more than the 0.6 that a NumPy
+       estimate of the detector predicted. The test is deterministic for its
+       seed, but a change of the random draws or of the RTL timing can move
+       the count.
+     - none
+   * - Lock monitor fields of measurement records at the top level
+     - The top-level checker compares the loop mode bits of a measurement
+       record but not the C/N0, its valid bit and the lock monitor's flags,
+       whose values depend on which reports the lock monitor has finished at
+       the epoch sample. The register array itself is compared with the
+       model in ``test-lock_mon``.
      - none
    * - Interrupt coalescing
      - Not built yet. ``o_irq`` follows the status bits directly.

@@ -351,14 +351,29 @@ def compare_header(expected, seen, overrun_range):
     return problems
 
 
+# The loop enable and mode bits of the lock flags come from the loop
+# processor's mode array, which the candidates follow. C/N0, its valid bit
+# and the lock monitor's own flags depend on which reports the lock monitor
+# has finished at the epoch sample, which this model does not predict, so
+# they are left out here and compared in the lock monitor's testbench.
+LOOP_FLAG_MASK = 0x07
+LOCK_MONITOR_FIELDS = ("cn0", "cn0_valid")
+
+
+def field_value(record, name):
+    value = getattr(record, name)
+    return value & LOOP_FLAG_MASK if name == "lock_flags" else value
+
+
 def compare_channel(candidates, seen):
     """Differences of a channel record from the nearest candidate."""
     best = None
     for expected in candidates:
-        problems = ["%s %d, model %d" % (name, getattr(seen, name),
-                                         getattr(expected, name))
+        problems = ["%s %d, model %d" % (name, field_value(seen, name),
+                                         field_value(expected, name))
                     for name in CHANNEL_FIELDS
-                    if getattr(seen, name) != getattr(expected, name)]
+                    if name not in LOCK_MONITOR_FIELDS and
+                    field_value(seen, name) != field_value(expected, name)]
         if best is None or len(problems) < len(best):
             best = problems
     return best or []

@@ -7,12 +7,12 @@ clock, six cycles per sample. The reference flow is ASAP7.
 
 This version contains the tracking path from the sample pins to correlator
 and measurement records in system memory, with the carrier and code loops
-closed in hardware, and the L1/E1 acquisition engine, which searches code
-phase and Doppler with one FFT and arms a channel at the code epoch it finds.
-The lock monitor with autonomous recovery is not built yet (see Known
-issues). Until it exists, the lock flags of a measurement record carry the
-loop mode, its C/N0 field reads as not valid, and narrow acquisition requests
-have no source at the top level.
+closed in hardware, the L1/E1 acquisition engine, which searches code phase
+and Doppler with one FFT and arms a channel at the code epoch it finds, and
+the lock monitor with its recovery sequencer, which detect lost lock and false
+lock and drop, re-center, requeue or restart a channel without firmware. The
+carrier re-center, the cross-correlation test of pilot channels and interrupt
+coalescing are not built yet (see Known issues).
 
 ## Block diagram
 
@@ -34,8 +34,19 @@ have no source at the top level.
                  |         | loop        |<--------+            |
                  |         | processor   |   +-----------+  +---v---------+
                  |         | CORDIC      |   | dump queue|  | measurement |
-                 |         +------+------+   +-----------+  | latch       |
-                 |                | records                 +---+---------+
+                 |         +--+---+------+   +-----------+  | latch       |
+                 |   reports  |   | records                 +---^---+-----+
+                 |   +--------v---------+  lock array           |   |
+                 |   | lock monitor     |-----------------------+   |
+                 |   | C/N0, sync, loss,|--> edges to the loop      |
+                 |   | side peak, xcorr |    processor              |
+                 |   +--------+---------+                           |
+                 |            | actions                             |
+                 |   +--------v---------+  stop, arm, offset        |
+                 |   | recovery         |--> command arbiter        |
+                 |   | sequencer        |--> narrow requests, events|
+                 |   +------------------+                           |
+                 |                |                                 |
                  |         +------v---------+                   |
   o_irq <--------+---------| record writer  |<------------------+
   AXI4 master <------------| AXI4 64-bit    |<-- gap, time-lost, stall events
@@ -45,7 +56,7 @@ have no source at the top level.
                  +-------->| acquisition engine   |<-------------------
               jobs         | resampler, 64K ring, |
                            | radix-2^2 FFT 16K,   |--> arms to the
-                           | accumulator, peaks   |    command arbiter
+                           | accumulator, peaks   |    recovery sequencer
                            +----------------------+
 ```
 ## Features
@@ -83,6 +94,18 @@ have no source at the top level.
   to 16 frames, a streaming peak, second peak and noise floor, an eight-job
   host queue and a narrow-request map, and arming of a channel from the
   result.
+- A lock monitor that processes every loop report in a 54-cycle schedule with
+  its state in RAM: C/N0 by narrowband-wideband power ratio, phase-lock flag,
+  a fast outage detector against the noise correlator with a hold-off after
+  starts, bit sync by transition histogram, secondary sync one code rotation
+  per cycle, half-cycle slip counts, BOC side-peak detection, and a
+  cross-correlation test against a table of strong channels per band. Its
+  register array of C/N0 and lock flags is copied by the measurement latch.
+- A recovery sequencer with request maps tagged by generation: index
+  correction and half-chip re-center through the one-epoch code offset,
+  requeue as a narrow acquisition that widens to a warm search and then
+  drops, L5/E5a starts from the L1/E1 partner with the Doppler scaled by
+  115/154, and event records with two interrupt causes.
 - AXI4-Lite registers, and a 64-bit AXI4 record writer into a ring that
   publishes a record only after every write of it has an OKAY response.
 
@@ -108,7 +131,7 @@ expected on the machine.
 | `test` | unit and top-level testbenches with assertions on and random initial state; ends with `N passed, M failed` |
 | `mutants` | the planted-fault runs of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies only) |
 | `synth`, `timing` | ASAP7 synthesis of the whole block with `syn/config.mk`, then static timing of its netlist at the slow corner, outside CI |
-| `timing-engine`, `timing-tlp`, `timing-acq` | the same for one engine, the loop processor or the acquisition engine alone (`STAGE=place` adds placement, which does not complete for the acquisition engine) |
+| `timing-engine`, `timing-tlp`, `timing-acq`, `timing-lock`, `timing-recovery` | the same for one engine, the loop processor, the acquisition engine, the lock monitor or the recovery sequencer alone (`STAGE=place` adds placement, which does not complete for the acquisition engine) |
 | `pnr` | the ASAP7 layout flow, outside CI and not run yet (see Known issues) |
 
 ## Measured results
@@ -133,13 +156,15 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | cold search at the top level, three C/A satellites and one E1 BOC satellite (16,384 points), two absent C/A codes | present satellites found within a quarter chip and one bin, absent codes not detected, every record equal to the model | `make test-top_acq_cold` |
 | arming from a search result | the armed C/A channel pulls in to PLL and tracks | `make test-top_acq_arm` |
 | acquisition engine after synthesis, slow corner | 177,722 cells, 22,061 flip-flops, 61 macros, worst slack +386.1 ps | `make timing-acq` |
+| loss of lock at 40 dB-Hz (target within 40 ms) | 120 of 120 outages declared, worst 39.33 ms, mean 33.30 ms | `make test-lock_outage` |
+| false loss at 35 dB-Hz (target under 1 per 100,000 epochs) | 2 in 419,232 code-locked epochs (0.48 per 100,000) | `make test-lock_false` |
+| BOC side-peak lock at 40 dB-Hz (target 95% of 200 trials within 100 ms) | 200 of 200 detected and corrected, each at 26.0 ms | `make test-lock_boc` |
+| lock monitor against its bit-exact model | every action, edge, register-array change and peek equal in 25 cases | `make test-lock_mon` |
+| lock monitor after synthesis, slow corner | 118,075 cells, 18,356 flip-flops, 14 macros, worst slack +1,012.9 ps | `make timing-lock` |
+| recovery sequencer after synthesis, slow corner | 88,960 cells, 12,717 flip-flops, 1 macro, worst slack +583.1 ps | `make timing-recovery` |
 | whole block after synthesis, slow corner, data pins only | 765,326 cells, 114,623 flip-flops, 196 macros; worst setup slack +118.3 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
 | lint, elaboration, the 50 tests and the 26 mutants in a clean clone | about 18.5 minutes wall time, all passing | `bash .ci/run` (calls `make lint elab test`, then `make mutants`) |
 | planted faults (deliberate test bugs on copies) | 25 of 26 killed, one waived (M07, reasoning only) | `make mutants` |
-
-The remaining performance targets (loss-of-lock latency and false rate, BOC
-side-peak recovery) belong to the lock monitor, which is not built yet, and
-have not been measured.
 
 ## Known issues
 
