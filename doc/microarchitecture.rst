@@ -498,6 +498,12 @@ Registers
 ``sgn_regs`` holds every register of the interface specification, the staging
 registers and the interrupt status. It issues ``host_cmd_t`` to the arbiter and
 code RAM writes, and it collects status from every unit.
+The lock and recovery registers (0x0E00 to 0x0FFC) sit in their own
+``sgn_regs_lock``, which registers its read value one cycle before the common
+read sample, so the 60 ``LOCK_STATE`` entries add no logic to the shared read
+path. ``LOCK``, ``LPROF_CMD`` and ``TMPL_CMD`` are pulses with the staged
+settings, like ``LOOP`` and ``PROF_CMD``, and never wait for the arbiter.
+``STATUS.STALLED`` is also an output, for the lock monitor's stall clear.
 
 Loop processor
 --------------
