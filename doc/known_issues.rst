@@ -139,19 +139,21 @@ built and its tests pass.
        outside the default suite. Their last runs passed.
      - none (run by hand: ``make test-top_loop_e1``, ``make test-top_loop_pilot``)
    * - Synthesis and layout of the whole block
-     - ``make synth`` runs to completion with the memory macros: 765,326
-       cells, 114,623 flip-flops and 196 macros, of which the acquisition
-       engine has 61. The engine command rows take 120 macros
+     - ``make synth`` runs to completion with the memory macros: 1,009,032
+       cells, 151,235 flip-flops and 219 macros, of which the acquisition
+       engine has 61 and the lock monitor and sequencer 15. The engine command rows take 120 macros
        (``fakeregfile_64x64``, 8 of 64 words used), and the full-width hold
        registers of the RAM wrappers are several thousand of the
-       flip-flops. The acquisition request table is removed by synthesis
-       because its input is tied off at the top. ``make pnr`` has not been
+       flip-flops. The lock monitor (118,075 cells, ``make timing-lock``) and
+       the sequencer (88,960 cells, ``make timing-recovery``) keep their
+       per-channel rates, tags, settings and register array in about 31,000
+       flip-flops. ``make pnr`` has not been
        run, and the whole block is far above the 40,000 cells at which it
        must be laid out unit by unit.
      - none
    * - Timing evidence
      - Timing after synthesis at the slow corner with ideal clocks, data pins
-       only: the whole block meets 368.28 MHz with +118.3 ps (``make timing``
+       only: the whole block meets 368.28 MHz with +120.6 ps (``make timing``
        after ``make synth``). The worst path ends behind the read enable of
        the engine command RAMs, which synthesis merges for all ten engines
        into one unbuffered net into 121 pins, because it does not see the
@@ -160,7 +162,10 @@ built and its tests pass.
        now read with an enable of their own. ``fe_clk`` has +11,388 ps. One
        engine alone has +665.6 ps (``make timing-engine``), the loop
        processor +428.1 ps (``make timing-tlp``) and the acquisition engine
-       +386.1 ps (``make timing-acq``). Hold, the fast corner, placement and
+       +386.1 ps (``make timing-acq``), the lock monitor +1,012.9 ps (``make
+       timing-lock``) and the sequencer +583.1 ps (``make timing-recovery``),
+       whose port paths rely on the unit constraint's budgets. Hold, the
+       fast corner, placement and
        routing of the whole block were not timed.
      - none
    * - Generation group in flip-flops

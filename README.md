@@ -162,7 +162,7 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | lock monitor against its bit-exact model | every action, edge, register-array change and peek equal in 25 cases | `make test-lock_mon` |
 | lock monitor after synthesis, slow corner | 118,075 cells, 18,356 flip-flops, 14 macros, worst slack +1,012.9 ps | `make timing-lock` |
 | recovery sequencer after synthesis, slow corner | 88,960 cells, 12,717 flip-flops, 1 macro, worst slack +583.1 ps | `make timing-recovery` |
-| whole block after synthesis, slow corner, data pins only | 765,326 cells, 114,623 flip-flops, 196 macros; worst setup slack +118.3 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
+| whole block after synthesis, slow corner, data pins only | 1,009,032 cells, 151,235 flip-flops, 219 macros; worst setup slack +120.6 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
 | lint, elaboration, the 50 tests and the 26 mutants in a clean clone | about 18.5 minutes wall time, all passing | `bash .ci/run` (calls `make lint elab test`, then `make mutants`) |
 | planted faults (deliberate test bugs on copies) | 25 of 26 killed, one waived (M07, reasoning only) | `make mutants` |
 
