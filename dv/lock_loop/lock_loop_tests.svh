@@ -19,10 +19,6 @@ localparam int BOC_ROUNDS = 300;  // rounds of one trial
 localparam int BOC_SETTLED = 20;  // dumps that must stay on the main peak
 localparam real MAIN_PEAK = 0.25;  // chips of code error on the main peak
 
-// WINDOWS OF THE C/A LOCK PROFILE
-localparam int OUT_W_CA = 10;
-localparam int OUT_N_CA = 3;
-
 int trace_ch = plusarg_int("trace", -1);
 int trial_count[NUM_CHANNELS];
 int next_outage[NUM_CHANNELS];
@@ -69,6 +65,11 @@ int f4_rearm_cycle;
 int f10_first_cycle;
 logic [TAG_W-1:0] f10_first_tag;
 int rep_cycle_of[logic [EPOCH_W-1:0]];  // report cycles of the secondary-sync channel
+logic [1:0] seen_src;  // code flag values of the compared requests, bit per value
+logic [1:0] seen_boc;
+logic [1:0] seen_reload1;
+logic [1:0] seen_reload2;
+logic seen_mem_base;  // a compared request with a non-zero memory base
 
 // Flow channels of the recovery test.
 localparam int F1_CH = 0;
@@ -81,6 +82,7 @@ localparam int F6_CH = 6;
 localparam int F7_ADV = 10;
 localparam int F7_RET = 11;
 localparam int F8_CH = 12;
+localparam int FE_CH = 13;
 localparam int F9_C = 21;
 localparam int F9_P = 20;
 localparam int F10_C = 22;
@@ -134,6 +136,11 @@ task automatic run_test();
   f13_state = 0;
   f4_rearm_cycle = -1;
   f10_first_cycle = -1;
+  seen_src = '0;
+  seen_boc = '0;
+  seen_reload1 = '0;
+  seen_reload2 = '0;
+  seen_mem_base = 1'b0;
 
   if (test_name == "outage") begin
     setup_common(1'b0);
@@ -439,9 +446,9 @@ endfunction
 
 // RECOVERY FLOWS
 // Clean channels (no noise on the signal taps) make every detection fall on
-// a known report. An outage planned for window k of an arm covers reports
-// 10k on, so the hold-off ends at the first window and LOSS comes at report
-// 10k + 29.
+// a known report. An outage planned for window k of an arm covers the
+// reports after window k, so the hold-off ends at the first window and LOSS
+// comes at the end of window k + out_n of the channel's lock profile.
 function automatic void recovery_setup();
   lock_cfg_t cfg;
   setup_common(1'b1);
@@ -519,6 +526,23 @@ function automatic void recovery_setup();
     start_channel(ch, "ca", 45.0, 1'b1, cfg, 1'b0, 0.0);
     plan[ch].push_back(5);
   end
+
+  // E1 requeues: a memory BOC code and the E1 template.
+  start_channel(FE_CH, "e1", 45.0, 1'b1, make_lock_cfg(1'b1, 1'b0, 1'b1, LOCK_E1, 1, 0), 1'b1,
+                0.02);
+  plan[FE_CH].push_back(30);
+  own_lfsr1(FE_CH);
+endfunction
+
+// Give the channel's queued ASSIGN a first LFSR that no other channel has,
+// with its reload set, so the requests are also compared on those fields.
+function automatic void own_lfsr1(input int ch);
+  foreach (host_q[n]) begin
+    if (host_q[n].kind != H_ASSIGN || host_q[n].ch != ch) continue;
+    host_q[n].cfg.lfsr1.init = 16'h0155;
+    host_q[n].cfg.lfsr1.reload_en = 1'b1;
+    host_q[n].cfg.lfsr1.reload_idx = CHIP_W'(E1_CODE_LEN - 1);
+  end
 endfunction
 
 function automatic lock_cfg_t partner_cfg(input int partner, input int ratio,
@@ -536,13 +560,19 @@ endfunction
 // the secondary-sync channel.
 function automatic void recovery_dump(input int ch, input dump_t dump);
   lock_channel chan;
+  lock_prof_t prof;
+  int window;
+  int low_windows;
   chan = chans[ch];
+  prof = lock_profs[lock_cfgs[ch].profile];
+  window = (prof.out_w == '0) ? 1 : int'(prof.out_w);
+  low_windows = (prof.out_n == '0) ? 1 : int'(prof.out_n);
   true_epoch_of[ch][dump.epoch] = chan.true_epoch - 1;
-  if (plan[ch].size() > 0 && chan.count == OUT_W_CA * plan[ch][0]) begin
+  if (plan[ch].size() > 0 && chan.count == window * plan[ch][0]) begin
     if (ch == F11_C || ch == FD_C) follow[ch] = 1'b0;
     chan.outage_from = chan.start;
     chan.outage_to   = 1.0e18;
-    loss_count[ch]   = OUT_W_CA * (plan[ch][0] + OUT_N_CA) - 1;
+    loss_count[ch]   = window * (plan[ch][0] + low_windows) - 1;
     void'(plan[ch].pop_front());
   end
   if (chan.outage_from >= 0.0 && chan.count == loss_count[ch] + 1) begin
@@ -840,7 +870,27 @@ function automatic void expect_request(input string flow, input req_obs_t obs, i
       job.code.src == c.src && job.code.boc == c.boc && job.code.len_m1 == c.len_m1 &&
         job.code.mem_base == c.mem_base && job.code.lfsr1 == c.lfsr1 &&
         job.code.lfsr2 == c.lfsr2,
-      $sformatf("%s: request code fields differ from the ASSIGN", flow));
+      $sformatf(
+      "%s: request code src %0d boc %0d length %0d base 0x%0h LFSRs 0x%0h 0x%0h, the ASSIGN has src %0d boc %0d length %0d base 0x%0h LFSRs 0x%0h 0x%0h",
+      flow,
+      job.code.src,
+      job.code.boc,
+      job.code.len_m1,
+      job.code.mem_base,
+      job.code.lfsr1,
+      job.code.lfsr2,
+      c.src,
+      c.boc,
+      c.len_m1,
+      c.mem_base,
+      c.lfsr1,
+      c.lfsr2
+      ));
+  seen_src[c.src] = 1'b1;
+  seen_boc[c.boc] = 1'b1;
+  seen_reload1[c.lfsr1.reload_en] = 1'b1;
+  seen_reload2[c.lfsr2.reload_en] = 1'b1;
+  if (c.mem_base != '0) seen_mem_base = 1'b1;
   check(job.center == obs.carr - acq_if, $sformatf(
         "%s: centre 0x%0h, expected rate 0x%0h - ACQ_IF 0x%0h", flow, job.center, obs.carr, acq_if
         ));
@@ -1149,6 +1199,19 @@ function automatic void recovery_check();
   expect_count("stale request", "sequencer commands", commands_of(F6_CH).size(), 0);
   expect_count("stale request", "requests", requests_of(F6_CH).size(), 0);
 
+  // FE: an E1 channel fails three searches with its memory BOC code and
+  // the E1 template, and is dropped.
+  loss   = expect_loss("E1 requeue", FE_CH, 0);
+  events = events_of(FE_CH);
+  expect_event("E1 requeue", events, 0, EV_LOSS, loss.tag, LOSS_OUTAGE, 0, longint'(loss.idx));
+  list = applied_of(FE_CH);
+  check(list.size() == 1 && list[0].cmd.op == CMD_STOP && list[0].cmd.tag == loss.tag, $sformatf(
+        "E1 requeue: %0d commands applied, expected one STOP of tag %0d", list.size(), loss.tag));
+  fails = '{0, 1, 2};
+  expect_requeues("E1 requeue", FE_CH, loss, 1, 0, 0, fails, 1'b1, 1'b1);
+  expect_count("E1 requeue", "events", events.size(), 5);
+  expect_count("E1 requeue", "requests", requests_of(FE_CH).size(), 3);
+
   // F7: side peaks, re-centered at epoch + 2 by one slew either way.
   for (int ch = F7_ADV; ch <= F7_RET; ch++) check_recenter(ch, (ch == F7_ADV) ? 1 : 2);
 
@@ -1191,6 +1254,19 @@ function automatic void recovery_check();
 
   // F13 of the list: a full event queue drops and counts.
   check_event_queue();
+
+  // Both values of every code flag, and a memory base, reached the requests.
+  check(
+      seen_src == 2'b11 && seen_boc == 2'b11 && seen_reload1 == 2'b11 && seen_reload2 == 2'b11 &&
+          seen_mem_base,
+      $sformatf(
+      "requests compared with src %b boc %b LFSR reloads %b %b (bit per value), memory base %0d",
+      seen_src,
+      seen_boc,
+      seen_reload1,
+      seen_reload2,
+      seen_mem_base
+      ));
 
   // Every wait and request ends.
   check(wait_map == '0, $sformatf("channels still wait for a result: %h", wait_map));
