@@ -518,9 +518,10 @@ Top-level lock and recovery tests
 
 These tests run the lock monitor, the recovery sequencer and the acquisition
 engine around real channels, from a blocked or misleading signal to the
-event records, commands and narrow jobs that follow. A top-level run costs
-about 11 s of wall time per millisecond of sample time, so each run is kept
-to about 40 ms and the lock settings are shortened to fit:
+event records, commands and narrow jobs that follow. A top-level run with
+the lock units takes about half a minute of wall time per millisecond of
+sample time, so each run is kept to about 40 ms and the lock settings are
+shortened to fit:
 
 * Lock profile 0 (1 ms epochs): outage windows of two reports (``out_w``
   2), lost after two low windows (``out_n`` 2), ``out_th`` 96, so a window is
@@ -594,7 +595,9 @@ for a slewed epoch. Sequence numbers must have no gap. The testbench reads
        satellite W at 36 dB-Hz and the same Doppler whose data bits share a
        run of ten with S, and a false channel X whose memory code is S's code
        moved by 20 chips with 460 of 1,023 chips flipped, so it tracks S
-       about 20 dB down. The acquisition engine is off.
+       about 20 dB down. The acquisition engine is off. The carrier NCO
+       starts at phase zero and a phase pull-in at 36 dB-Hz took about 20
+       ms, so S's carrier phase is set to zero where X starts.
      - ``EV_FALSE_LOCK`` kind 2 naming S, at a report of X, and the 24 bits
        of X before that report (a weak bit is compared one bit late) all
        agree, or all differ, with those of S. Then
@@ -1316,10 +1319,15 @@ the specification and the channel truth. The flows use clean channels, so a
 loss falls on a known report. An outage planned for window k of an arm
 covers reports ``10k`` on, the hold-off ends at the first window, and every
 ``LOSS`` must come at report ``10k + 29`` with the epoch, dump sample and tag
-of that dump. The events, the sequencer commands and the narrow requests of
-a channel are each compared in order, and at the end no channel may wait or
-hold a requeue request, and the ``LOSS`` and ``RECOVERY`` pulses must equal
-the events that set them.
+of that dump (``5k`` and ``5k + 14`` under the E1 lock profile). The events,
+the sequencer commands and the narrow requests of a channel are each
+compared in order, and at the end no channel may wait or hold a requeue
+request, and the ``LOSS`` and ``RECOVERY`` pulses must equal the events that
+set them. An E1 pilot with a memory BOC code, template 1 and a first LFSR
+with reload set also runs the requeue flow to ``EV_DROP``, so the code
+fields of the narrow jobs are compared with both values of the source, BOC
+and reload flags and a non-zero memory base, and the run fails if any of
+these was not seen.
 
 .. list-table::
    :header-rows: 1

@@ -2743,6 +2743,553 @@ def check_acq_phase(phase, entries, samples, model, score, test, inputs,
     AcqCheck(phase, acq_in, checker, score, test).check()
 
 
+# LOCK MONITOR AND RECOVERY
+LOCK_TESTS = {"lock_outage", "lock_boc", "lock_xcorr", "lock_partner",
+              "lock_race"}
+EV_LOSS = 0x05
+EV_FALSE_LOCK = 0x06
+EV_RECENTER = 0x07
+EV_REQUEUE = 0x08
+EV_REACQUIRED = 0x09
+EV_DROP = 0x0A
+EV_PARTNER_START = 0x0B
+EV_SEC_SYNC = 0x0C
+LOCK_EVENTS = range(EV_LOSS, EV_SEC_SYNC + 1)
+TAP_VE, TAP_E, TAP_P, TAP_L, TAP_VL, TAP_N = range(6)
+FLAG_SLEWED = 1 << 4
+FLAG_FIRST = 1 << 5
+NUM_CHANNELS = 60
+
+# A dump of a stopped run is made no later than the index the sequencer's
+# next event carries, and dumps of one run follow the code period within
+# the loop's rate changes (a few samples) and a slewed epoch's offset.
+SPAN_TOL = 8
+# Tracking at 50 dB-Hz: the prompt power of the last records is this far
+# above the noise tap's (100 times in 1 ms).
+TRACK_RATIO = 10.0
+
+
+def power(dump, tap):
+    i, q = dump.acc[tap]
+    return i * i + q * q
+
+
+def raw_records(entries, number):
+    """Raw words of every record line of a phase, in ring order."""
+    return [words for kind, fields, words in entries
+            if kind == "rec" and int(fields.get("p", 0)) == number]
+
+
+class LockView:
+    """Records of one phase sorted for the lock checks."""
+
+    def __init__(self, phase, entries, score):
+        self.phase = phase
+        self.score = score
+        self.what = "phase %d" % phase.number
+        self.order = {id(record): position
+                      for position, record in enumerate(phase.records)}
+        self.events = [r for r in phase.records if hasattr(r, "code")]
+        self.dumps = [r.dump for r in phase.records if hasattr(r, "dump")]
+        self.acq = [r for r in phase.records if isinstance(r, AcqRecord)]
+        self.raw = raw_records(entries, phase.number)
+        self.expect = phase.expect
+
+    def number(self, key):
+        return int(float(self.expect[key]))
+
+    def check(self, ok, text):
+        return self.score.check(ok, "%s: %s" % (self.what, text))
+
+    def events_of(self, code, ch=None):
+        return [e for e in self.events
+                if e.code == code and (ch is None or e.ch == ch)]
+
+    def run(self, ch, tag):
+        return [d for d in self.dumps if d.ch == ch and d.tag == tag]
+
+    def position(self, record):
+        return self.order[id(record)]
+
+    def dump_at(self, ch, tag, index):
+        found = [d for d in self.run(ch, tag) if d.idx == index]
+        return found[0] if found else None
+
+
+def check_lock_events(view):
+    """Format and arguments of every event record by the event table."""
+    view.check(len(view.raw) == len(view.phase.records),
+               "every record line decodes (%d lines, %d records)" %
+               (len(view.raw), len(view.phase.records)))
+    for words in view.raw:
+        if (words[0] & 0xFF) != 0x10:
+            continue
+        code = (words[0] >> 48) & 0xFF
+        view.check(not words[1] >> 48 and not words[2] >> 32,
+                   "event 0x%02x: word 1 bits 63:48 and word 2 bits 63:32 "
+                   "are zero (%016x %016x)" % (code, words[1], words[2]))
+    for event in view.events:
+        text = "event 0x%02x ch %d tag %d at %d arg 0x%x" % (
+            event.code, event.ch, event.tag, event.idx, event.arg)
+        if not view.check(1 <= event.code <= EV_SEC_SYNC,
+                          "%s: a known event code" % text):
+            continue
+        if event.code not in LOCK_EVENTS:
+            continue
+        view.check(event.ch < NUM_CHANNELS, "%s: names a channel" % text)
+        arg = event.arg
+        if event.code == EV_LOSS:
+            ok = arg in (1, 2)
+        elif event.code == EV_FALSE_LOCK:
+            kind, detail = arg & 0xFF, (arg >> 8) & 0xFF
+            ok = (not arg >> 16 and
+                  ((kind == 1 and detail in (1, 2)) or
+                   (kind == 2 and detail < NUM_CHANNELS)))
+        elif event.code == EV_RECENTER:
+            ok = arg in (1, 2)
+        elif event.code == EV_REQUEUE:
+            ok = not arg >> 9
+        elif event.code == EV_REACQUIRED:
+            ok = arg == 0
+        elif event.code == EV_DROP:
+            ok = arg in (1, 2, 3)
+        elif event.code == EV_PARTNER_START:
+            ok = arg < NUM_CHANNELS
+        else:
+            ok = arg < 128
+        view.check(ok, "%s: argument as the event table gives it" % text)
+    for code in (EV_GAP, EV_TIME_LOST, EV_DUMP_LOST, EV_STALL):
+        view.check(not view.events_of(code), "no event 0x%02x in a run "
+                   "without gaps or stalls" % code)
+
+
+def known_runs(view):
+    """(ch, tag) of every run an arm started: host arms, acquisition
+    records that armed a channel and partner starts. Value: the nominal
+    code period in samples (None when only the records give it) and the
+    code length of the channel's last ASSIGN."""
+    def length(ch):
+        assigned = view.phase.assigned.get(ch)
+        return assigned["cfg"].len_m1 + 1 if assigned else None
+
+    runs = {}
+    for run in view.phase.runs:
+        runs[(run["ch"], run["tag"])] = (run["arm"].period / 65536.0,
+                                         run["cfg"].len_m1 + 1)
+    for record in view.acq:
+        if record.flags & sgn_acq.FLAG_ARMED:
+            runs[(record.ch, (record.tag + 1) & 0xFF)] = \
+                (record.period / 65536.0, length(record.ch))
+    for event in view.events_of(EV_PARTNER_START):
+        runs.setdefault((event.ch, (event.tag + 1) & 0xFF),
+                        (None, length(event.ch)))
+    return runs
+
+
+def check_lock_runs(view):
+    """Model-free invariants of the correlator records of every run."""
+    runs = known_runs(view)
+    groups = {}
+    for dump in view.dumps:
+        groups.setdefault((dump.ch, dump.tag), []).append(dump)
+    for (ch, tag), dumps in sorted(groups.items()):
+        label = "ch %d tag %d" % (ch, tag)
+        if not view.check((ch, tag) in runs, "%s: the records come from an "
+                          "arm of the host, of an acquisition record or of "
+                          "a partner start" % label):
+            continue
+        view.check(bool(dumps[0].flags & FLAG_FIRST) and
+                   not any(d.flags & FLAG_FIRST for d in dumps[1:]),
+                   "%s: only the first record carries first" % label)
+        view.check(all(d.flag_cnt == 0 and not d.flags & 0x4E
+                       for d in dumps),
+                   "%s: no flagged samples, gap, time_lost or dump_lost"
+                   % label)
+        steps = [(b.epoch - a.epoch) & 0xFF for a, b in zip(dumps, dumps[1:])]
+        view.check(all(step == 1 for step in steps),
+                   "%s: the epoch count steps by one from record to record "
+                   "(%s)" % (label, sorted(set(steps))))
+        spans = [b.idx - a.idx for a, b in zip(dumps, dumps[1:])]
+        if not spans:
+            continue
+        nominal, length = runs[(ch, tag)]
+        if nominal is None:
+            nominal = float(np.median(spans))
+        if not view.check(length is not None, "%s: the channel was "
+                          "assigned" % label):
+            continue
+        chip = nominal / length
+        bad = [(b.idx, span) for (a, b), span in zip(zip(dumps, dumps[1:]),
+                                                      spans)
+               if abs(span - nominal) > SPAN_TOL +
+               (chip if b.flags & FLAG_SLEWED else 0.0)]
+        view.check(not bad, "%s: dumps follow one code period of %.1f "
+                   "samples (off: %s)" % (label, nominal, bad[:4]))
+
+
+def check_tracking(view, ch, tag, what, count=5, ratio=TRACK_RATIO):
+    """The prompt power of the last records over the noise tap's."""
+    dumps = view.run(ch, tag)
+    last = dumps[-count:]
+    if not view.check(len(dumps) >= count, "%s: ch %d tag %d writes at least "
+                      "%d records (%d)" % (what, ch, tag, count, len(dumps))):
+        return
+    seen = sum(power(d, TAP_P) for d in last) / \
+        max(sum(power(d, TAP_N) for d in last), 1)
+    view.check(seen > ratio, "%s: the prompt of the last %d records of ch %d "
+               "is over %g times the noise tap (%.1f)" %
+               (what, count, ch, ratio, seen))
+
+
+def check_steady_sign(view, ch, tag, count, what):
+    """No sign flip of the prompt between consecutive records."""
+    dumps = view.run(ch, tag)[-count:]
+    dots = [a.acc[TAP_P][0] * b.acc[TAP_P][0] +
+            a.acc[TAP_P][1] * b.acc[TAP_P][1] for a, b in zip(dumps,
+                                                               dumps[1:])]
+    view.check(len(dumps) == count and all(dot > 0 for dot in dots),
+               "%s: the prompt of the last %d records of ch %d keeps its "
+               "sign (%d flips)" % (what, count, ch,
+                                    sum(dot <= 0 for dot in dots)))
+
+
+def check_lock_outage(view):
+    ch = view.number("lock_ch")
+    tag = view.number("lock_tag")
+    stop_tag = (tag + 1) & 0xFF
+    new_tag = (tag + 2) & 0xFF
+    block_start = view.number("block_start")
+    block_stop = view.number("block_stop")
+    max_narrow = view.number("max_narrow")
+    loss = view.events_of(EV_LOSS, ch)
+    requeues = view.events_of(EV_REQUEUE, ch)
+    reacquired = view.events_of(EV_REACQUIRED, ch)
+    if not view.check(len(loss) == 1 and loss[0].tag == tag and
+                      loss[0].arg == 1, "one EV_LOSS (outage) of ch %d under "
+                      "tag %d (%s)" % (ch, tag, loss)):
+        return
+    loss = loss[0]
+    view.check(view.dump_at(ch, tag, loss.idx) is not None and
+               loss.idx > block_start, "EV_LOSS carries the dump sample "
+               "index %d of a record of the run, inside the blockage from "
+               "%d" % (loss.idx, block_start))
+    view.check(len(requeues) >= 2, "EV_REQUEUE for a failed narrow job and "
+               "for the one that succeeds (%d)" % len(requeues))
+    for count, event in enumerate(requeues):
+        warm = int(count >= max_narrow)
+        view.check(event.arg == count | (warm << 8) and
+                   event.tag == (tag if count == 0 else stop_tag),
+                   "EV_REQUEUE %d: failure count %d, warm %d, tag %d "
+                   "(arg 0x%x, tag %d)" % (count, count, warm,
+                                           tag if count == 0 else stop_tag,
+                                           event.arg, event.tag))
+    view.check(all(view.position(a) < view.position(b) for a, b in
+                   zip([loss] + requeues, requeues + reacquired)),
+               "EV_LOSS, the EV_REQUEUEs and EV_REACQUIRED in this order")
+    view.check(len(reacquired) == 1 and reacquired[0].tag == stop_tag,
+               "one EV_REACQUIRED under tag %d (%s)" % (stop_tag, reacquired))
+    late = [d.idx for d in view.run(ch, tag)
+            if requeues and d.idx > requeues[0].idx]
+    view.check(not late, "no record of the stopped run after the first "
+               "requeue (%s)" % late)
+
+    jobs = [r for r in view.acq if r.ch == ch and
+            r.flags & sgn_acq.FLAG_NARROW]
+    view.check(len(jobs) == len(view.acq) and len(jobs) == len(requeues),
+               "one narrow acquisition record of ch %d per requeue (%d "
+               "records, %d requeues)" % (ch, len(jobs), len(requeues)))
+    tmpl_k = view.number("tmpl_k")
+    span = tmpl_k * 4096 * 15
+    for count, record in enumerate(jobs):
+        bins = view.number("tmpl_nbins") if count < max_narrow else \
+            view.number("tmpl_warm")
+        best_bin = (record.words[2] >> 54) & 0x3F
+        k = (record.words[3] >> 16) & 0x1F
+        view.check(record.tag == stop_tag and
+                   record.job_id == view.number("tmpl_id") and
+                   k == tmpl_k and best_bin < bins,
+                   "narrow record %d: tag %d, template id, K %d and a best "
+                   "bin below %d (%s, K %d, bin %d)" %
+                   (count, stop_tag, tmpl_k, bins, record.text(), k,
+                    best_bin))
+        last = count == len(jobs) - 1
+        if last:
+            view.check(record.flags & sgn_acq.FLAG_DETECTED and
+                       record.flags & sgn_acq.FLAG_ARMED and
+                       not record.flags & sgn_acq.FLAG_STALE and
+                       record.n_last > block_stop,
+                       "the last narrow job, on data after the blockage "
+                       "(ends %d, %d), detects and arms (%s)" %
+                       (record.n_last, block_stop, record.text()))
+            if reacquired:
+                view.check(view.position(record) <
+                           view.position(reacquired[0]),
+                           "EV_REACQUIRED follows the arming record")
+        else:
+            view.check(not record.flags & (sgn_acq.FLAG_DETECTED |
+                                           sgn_acq.FLAG_ARMED) and
+                       record.n_last - span < block_stop,
+                       "narrow job %d, on data from the blockage (%d to %d, "
+                       "blockage to %d), fails (%s)" %
+                       (count, record.n_last - span, record.n_last,
+                        block_stop, record.text()))
+    view.check(bool(jobs) and jobs[0].n_last < block_stop,
+               "the first narrow job runs on blocked data only")
+
+    armed = [r for r in jobs if r.flags & sgn_acq.FLAG_ARMED]
+    dumps = view.run(ch, new_tag)
+    if armed and view.check(bool(dumps), "the reacquired run writes "
+                            "records under tag %d" % new_tag):
+        first = dumps[0]
+        period = armed[-1].period / 65536.0
+        target = armed[-1].target / 65536.0
+        steps = first.epoch  # epoch 0 at the target, one per catch-up
+        view.check(abs(first.idx - (target + (steps + 1) * period)) <= 2,
+                   "the first reacquired dump at %d ends epoch %d, %d "
+                   "periods of %.2f after the target %.2f" %
+                   (first.idx, first.epoch, steps + 1, period, target))
+    check_tracking(view, ch, new_tag, "after the reacquisition")
+
+
+def check_lock_boc(view):
+    ch = view.number("lock_ch")
+    tag = view.number("lock_tag")
+    dumps = view.run(ch, tag)
+    false_lock = view.events_of(EV_FALSE_LOCK, ch)
+    recenter = view.events_of(EV_RECENTER, ch)
+    view.check(not view.events_of(EV_LOSS, ch), "no EV_LOSS of the BOC "
+               "channel")
+    if not view.check(len(false_lock) == 1 and len(dumps) >= 4,
+                      "one EV_FALSE_LOCK of ch %d (%s)" % (ch, false_lock)):
+        return
+    event = false_lock[0]
+    view.check(event.tag == tag and event.arg == 1 | (1 << 8),
+               "EV_FALSE_LOCK is kind 1 (side peak) with direction 1 "
+               "(advance) under tag %d (arg 0x%x)" % (tag, event.arg))
+    # The side-peak window of two reports counts from the first report
+    view.check(event.idx == dumps[1].idx, "EV_FALSE_LOCK carries the dump "
+               "sample index %d of the second report, which ends the first "
+               "window (event %d)" % (dumps[1].idx, event.idx))
+    window = dumps[:2]
+    view.check(all(max(power(d, TAP_VE), power(d, TAP_VL)) >
+                   power(d, TAP_P) for d in window) and
+               sum(power(d, TAP_VE) for d in window) >
+               sum(power(d, TAP_VL) for d in window),
+               "the first two records show a side peak with the very-early "
+               "tap the larger")
+    view.check(len(recenter) == 1 and recenter[0].tag == tag and
+               recenter[0].arg == 1 and
+               view.position(recenter[0]) > view.position(event),
+               "one EV_RECENTER (advance) after the false lock (%s)" %
+               recenter)
+    report = view.dump_at(ch, tag, event.idx)
+    slewed = [d.epoch for d in dumps if d.flags & FLAG_SLEWED]
+    if report is not None:
+        view.check(slewed == [(report.epoch + 2) & 0xFF],
+                   "the re-center slews exactly epoch %d, two after the "
+                   "report (%s)" % ((report.epoch + 2) & 0xFF, slewed))
+    last = dumps[-3:]
+    view.check(all(power(d, TAP_P) > power(d, TAP_VE) and
+                   power(d, TAP_P) > power(d, TAP_VL) for d in last),
+               "the last three records are on the main peak (P %s, VE %s, "
+               "VL %s)" % ([power(d, TAP_P) for d in last],
+                           [power(d, TAP_VE) for d in last],
+                           [power(d, TAP_VL) for d in last]))
+    view.check(all(d.tag == tag for d in view.dumps if d.ch == ch),
+               "the channel keeps its tag through the re-center")
+
+
+def check_lock_xcorr(view):
+    strong = view.number("xc_strong")
+    weak = view.number("xc_weak")
+    false = view.number("xc_false")
+    false_tag = view.number("xc_false_tag")
+    weak_tag = view.number("xc_weak_tag")
+    for ch in (strong, weak):
+        found = [e for e in view.events if e.ch == ch]
+        view.check(not found, "no event of ch %d (%s)" % (ch, found))
+    false_lock = view.events_of(EV_FALSE_LOCK, false)
+    if not view.check(len(false_lock) == 1, "one EV_FALSE_LOCK of the false "
+                      "channel (%s)" % false_lock):
+        return
+    event = false_lock[0]
+    view.check(event.tag == false_tag and event.arg == 2 | (strong << 8),
+               "EV_FALSE_LOCK is kind 2 (cross-correlation) with strong "
+               "channel %d under tag %d (arg 0x%x, tag %d)" %
+               (strong, false_tag, event.arg, event.tag))
+    report = view.dump_at(false, false_tag, event.idx)
+    view.check(report is not None, "EV_FALSE_LOCK carries the dump sample "
+               "index of a record of the false channel (%d)" % event.idx)
+    requeue = view.events_of(EV_REQUEUE, false)
+    view.check(len(requeue) == 1 and requeue[0].arg == 0 and
+               requeue[0].tag == false_tag and
+               view.position(requeue[0]) > view.position(event),
+               "one EV_REQUEUE (count 0, narrow) after the false lock (%s)"
+               % requeue)
+    if requeue:
+        late = [d.idx for d in view.run(false, false_tag)
+                if d.idx > requeue[0].idx]
+        view.check(not late, "no record of the false channel after its "
+                   "requeue (%s)" % late)
+    view.check(not view.acq, "no narrow job runs with the acquisition "
+               "engine off")
+
+    # Signs of the false channel and of the strong bit that ends within
+    # half a bit before it, over the 24 bits before the detection. A weak
+    # bit is compared at the next bit event, so the report that raises the
+    # action brings a bit that is not yet compared.
+    strong_dumps = [d for d in view.dumps if d.ch == strong]
+    false_dumps = [d for d in view.run(false, false_tag)
+                   if report is not None and d.idx < report.idx][-24:]
+
+    def pair_signs(dumps):
+        pairs = []
+        for dump in dumps:
+            near = [s for s in strong_dumps
+                    if 0 <= dump.idx - s.idx < 30690]
+            if near:
+                pairs.append((dump.acc[TAP_P][0] < 0,
+                              near[-1].acc[TAP_P][0] < 0))
+        return pairs
+
+    pairs = pair_signs(false_dumps)
+    agree = sum(a == b for a, b in pairs)
+    view.check(len(pairs) == 24 and agree in (0, 24),
+               "the 24 bits of the false channel before its detection all "
+               "agree with the strong ones, or all differ (%d of %d)" %
+               (agree, len(pairs)))
+    weak_pairs = pair_signs(view.run(weak, weak_tag))
+    print("%s: the weak channel agrees with the strong one on %d of %d "
+          "bits" % (view.what, sum(a == b for a, b in weak_pairs),
+                    len(weak_pairs)))
+    # 36 dB-Hz gives about 5 times the noise in 1 ms
+    check_tracking(view, weak, weak_tag, "weak channel", 10, 2.5)
+
+
+def check_lock_partner(view):
+    l1 = view.number("partner_l1")
+    l5 = view.number("partner_l5")
+    sec = view.number("partner_sec")
+    sec_len = view.number("sec_len")
+    tag = view.number("partner_tag")
+    new_tag = (tag + 1) & 0xFF
+    for ch in (l1, l5, sec):
+        view.check(not view.events_of(EV_LOSS, ch) and
+                   not view.events_of(EV_FALSE_LOCK, ch),
+                   "no loss or false lock of ch %d" % ch)
+    starts = view.events_of(EV_PARTNER_START)
+    view.check(len(starts) == 1 and starts[0].ch == l5 and
+               starts[0].arg == l1 and starts[0].tag == tag,
+               "one EV_PARTNER_START of ch %d from partner %d under tag %d "
+               "(%s)" % (l5, l1, tag, starts))
+    view.check(not view.events_of(EV_SEC_SYNC, l5), "the partner arm gives "
+               "the secondary index, so no EV_SEC_SYNC of ch %d" % l5)
+    view.check(all(d.tag == new_tag for d in view.dumps if d.ch == l5),
+               "every record of ch %d carries tag %d" % (l5, new_tag))
+    dumps = view.run(l5, new_tag)
+    if view.check(len(dumps) >= 12, "ch %d writes records after the "
+                  "partner start (%d)" % (l5, len(dumps))):
+        first = dumps[0]
+        view.check(first.flags & FLAG_FIRST and first.flags & FLAG_SLEWED,
+                   "the first record of the partner start is first and "
+                   "slewed (%s)" % first.flag_text())
+        partner = [d for d in view.dumps if d.ch == l1 and
+                   d.epoch == first.epoch and abs(d.idx - first.idx) < 1000]
+        # Both codes start at the partner's epoch start; the first L5
+        # epoch is longer by the code offset (6 samples per L5 chip).
+        shift = float(view.expect["ofs_chips"]) * 6.0
+        view.check(len(partner) == 1 and
+                   abs(first.idx - partner[0].idx - shift) <= 2.5,
+                   "the first L5 dump at %d ends epoch %d with the partner's "
+                   "(%s) plus %.1f samples of code offset" %
+                   (first.idx, first.epoch, [d.idx for d in partner], shift))
+        before = dumps[1:3]
+        view.check(all(power(d, TAP_P) > power(d, TAP_L) and
+                       power(d, TAP_P) > power(d, TAP_VL) for d in before),
+                   "the two records after the slewed one, before any loop "
+                   "update, have the prompt above the late taps, so the "
+                   "code offset took back most of the %s-chip delay "
+                   "(P %s, L %s, VL %s)" % (
+                       view.expect["delay_chips"],
+                       [power(d, TAP_P) for d in before],
+                       [power(d, TAP_L) for d in before],
+                       [power(d, TAP_VL) for d in before]))
+        last = dumps[-3:]
+        view.check(all(power(d, TAP_P) > power(d, TAP_VE) and
+                       power(d, TAP_P) > power(d, TAP_VL) for d in last),
+                   "the last records of ch %d are on the peak" % l5)
+        check_steady_sign(view, l5, new_tag, 10, "partner start")
+    l1_runs = [run for run in view.phase.runs if run["ch"] == l1]
+    if view.check(bool(l1_runs), "ch %d was armed by the host" % l1):
+        check_tracking(view, l1, l1_runs[-1]["tag"], "L1 partner")
+
+    sec_tag = view.number("sec_tag")
+    sec_epoch = view.number("sec_epoch")
+    syncs = view.events_of(EV_SEC_SYNC, sec)
+    if view.check(len(syncs) == 1 and syncs[0].tag == sec_tag,
+                  "one EV_SEC_SYNC of ch %d under tag %d (%s)" %
+                  (sec, sec_tag, syncs)):
+        event = syncs[0]
+        report = view.dump_at(sec, sec_tag, event.idx)
+        if view.check(report is not None, "EV_SEC_SYNC carries the dump "
+                      "sample index of a record of ch %d" % sec):
+            epoch = sec_epoch + ((report.epoch - sec_epoch) & 0xFF)
+            # The generator's secondary index of epoch n is n mod S
+            expected = (epoch + 2) % sec_len
+            view.check(event.arg == expected, "EV_SEC_SYNC gives index %d "
+                       "of epoch %d, two after the report (arg %d)" %
+                       (expected, epoch + 2, event.arg))
+            slewed = [d.epoch for d in view.run(sec, sec_tag)
+                      if d.flags & FLAG_SLEWED]
+            view.check(slewed == [(report.epoch + 2) & 0xFF],
+                       "the index correction slews epoch %d only (%s)" %
+                       ((report.epoch + 2) & 0xFF, slewed))
+    check_steady_sign(view, sec, sec_tag, 8, "index correction")
+
+
+def check_lock_race(view):
+    ch_a = view.number("race_a")
+    ch_b = view.number("race_b")
+    tags = {ch_a: view.number("race_a_tag"), ch_b: view.number("race_b_tag")}
+    new_tags = {ch_a: view.number("race_a_new_tag"),
+                ch_b: view.number("race_b_new_tag")}
+    for ch in (ch_a, ch_b):
+        loss = view.events_of(EV_LOSS, ch)
+        requeue = view.events_of(EV_REQUEUE, ch)
+        view.check(len(loss) == 1 and loss[0].tag == tags[ch] and
+                   len(requeue) == 1 and requeue[0].arg == 0 and
+                   requeue[0].tag == tags[ch],
+                   "ch %d: one EV_LOSS and one EV_REQUEUE under tag %d "
+                   "(%s %s)" % (ch, tags[ch], loss, requeue))
+        check_tracking(view, ch, new_tags[ch], "reassigned")
+    for code in (EV_REACQUIRED, EV_DROP, EV_PARTNER_START):
+        view.check(not view.events_of(code), "no event 0x%02x" % code)
+    view.check(len(view.acq) == 1, "one narrow job ran (%d)" % len(view.acq))
+    for record in view.acq:
+        view.check(record.ch == ch_b and
+                   record.tag == (tags[ch_b] + 1) & 0xFF and
+                   record.flags & sgn_acq.FLAG_NARROW and
+                   record.flags & sgn_acq.FLAG_STALE and
+                   not record.flags & sgn_acq.FLAG_ARMED,
+                   "the job of ch %d under tag %d ends STALE without an arm "
+                   "(ch %d tag %d, %s)" % (ch_b, (tags[ch_b] + 1) & 0xFF,
+                                           record.ch, record.tag,
+                                           record.text()))
+        view.check(record.flags & sgn_acq.FLAG_DETECTED, "the stale job "
+                   "found the old satellite of ch %d, so only the tag check "
+                   "kept its arm off the new run (%s)" % (ch_b,
+                                                          record.text()))
+
+
+def check_lock_phase(phase, entries, score, test):
+    view = LockView(phase, entries, score)
+    check_lock_events(view)
+    check_lock_runs(view)
+    {"lock_outage": check_lock_outage, "lock_boc": check_lock_boc,
+     "lock_xcorr": check_lock_xcorr, "lock_partner": check_lock_partner,
+     "lock_race": check_lock_race}[test](view)
+
+
 def main():
     if len(sys.argv) != 2:
         print("usage: check_top.py RUN_DIR")
@@ -2829,6 +3376,8 @@ def main():
             check_acq_phase(phase, entries, samples, model, score, test,
                             inputs, acq_phases.get(phase.number,
                                                    AcqInputs()))
+        elif test in LOCK_TESTS:
+            check_lock_phase(phase, entries, score, test)
         elif test in LOOP_TESTS:
             checker = LoopChecker(model, phase, samples, score, test,
                                   inputs.get(phase.number, LoopInputs()))

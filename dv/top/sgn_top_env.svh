@@ -16,6 +16,120 @@ localparam logic [15:0] REG_MEAS_STATUS = 16'h0A14;
 localparam logic [15:0] REG_MEAS_OVERRUN = 16'h0A18;
 localparam int PROF_REGS = 9;
 
+// LOCK MONITOR AND RECOVERY REGISTERS
+localparam logic [15:0] REG_REC_CTRL = 16'h0E00;
+localparam logic [15:0] REG_LOCK_STALL = 16'h0E04;
+localparam logic [15:0] REG_LOCK_DROP = 16'h0E08;
+localparam logic [15:0] REG_REC_EVENT_DROP = 16'h0E0C;
+localparam logic [15:0] REG_LOCK_CFG = 16'h0E10;
+localparam logic [15:0] REG_LOCK_CODE_OFS = 16'h0E14;
+localparam logic [15:0] REG_LPROF_BASE = 16'h0E20;  // LPROF_CN0 to LPROF_SLEW
+localparam logic [15:0] REG_LPROF_CMD = 16'h0E38;
+localparam logic [15:0] REG_XC_CTRL = 16'h0E40;
+localparam logic [15:0] REG_XC_GAP = 16'h0E44;
+localparam logic [15:0] REG_XC_TOL = 16'h0E48;
+localparam logic [15:0] REG_XC_MOD = 16'h0E4C;
+localparam logic [15:0] REG_XC_INV = 16'h0E50;
+localparam logic [15:0] REG_XC_BIT = 16'h0E54;
+localparam logic [15:0] REG_XC_TABLE_L1_A = 16'h0E58;
+localparam logic [15:0] REG_XC_TABLE_L1_B = 16'h0E5C;
+localparam logic [15:0] REG_XC_TABLE_L5_A = 16'h0E60;
+localparam logic [15:0] REG_XC_TABLE_L5_B = 16'h0E64;
+localparam logic [15:0] REG_REC_L5_IF = 16'h0E80;
+localparam logic [15:0] REG_REC_L5_CODE_RATE0 = 16'h0E84;
+localparam logic [15:0] REG_REC_L5_PERIOD0_LO = 16'h0E88;
+localparam logic [15:0] REG_REC_L5_PERIOD0_HI = 16'h0E8C;
+localparam logic [15:0] REG_REC_L5_PER_AID = 16'h0E90;
+localparam logic [15:0] REG_TMPL_BASE = 16'h0EA0;  // TMPL_SHAPE to TMPL_PER_AID
+localparam logic [15:0] REG_TMPL_CMD = 16'h0EC8;
+localparam logic [15:0] REG_REC_REQ_LO = 16'h0ED0;
+localparam logic [15:0] REG_REC_REQ_HI = 16'h0ED4;
+localparam logic [15:0] REG_REC_WAIT_LO = 16'h0ED8;
+localparam logic [15:0] REG_REC_WAIT_HI = 16'h0EDC;
+localparam logic [15:0] REG_LOCK_STATE = 16'h0F00;
+localparam int LPROF_REGS = 6;
+localparam int TMPL_REGS = 10;
+localparam logic [31:0] LPROF_MASKS[LPROF_REGS] = '{
+    32'hFFFF_FF1F,
+    32'hFFFF_FF3F,
+    32'h003F_3FFF,
+    32'h0000_FFFF,
+    32'h0000_3F3F,
+    32'hFFFF_FFFF
+};
+localparam logic [31:0] TMPL_MASKS[TMPL_REGS] = '{
+    32'h1F7F_7EFF,
+    32'h0000_007F,
+    32'h0000_1F0F,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'hFFFF_FFFF,
+    32'h0000_00FF,
+    32'hFFFF_FFFF
+};
+
+// LOCK_STATE flags, bits 31:24 of the register
+localparam int LOCK_FLAG_LOOP = 0;
+localparam int LOCK_FLAG_CODE = 3;
+localparam int LOCK_FLAG_PHASE = 4;
+localparam int LOCK_FLAG_SYNC = 5;
+
+// Host view of the LOCK command and its staging registers
+typedef struct {
+  bit rec_en;
+  bit boc;
+  bit xc_weak;
+  bit pilot;
+  int unsigned profile;
+  int unsigned tmpl;
+  int unsigned bit_len;
+  int unsigned partner;
+  bit partner_valid;
+  int unsigned ratio;
+  int code_ofs;
+  bit start;
+} tb_lock_cfg_t;
+
+// Host view of one lock profile
+typedef struct {
+  int unsigned nw_m;
+  int unsigned nw_k;
+  int unsigned cn0_bias;
+  int unsigned pli_th;
+  int unsigned out_w;
+  int unsigned out_n;
+  int unsigned nf_k;
+  int unsigned out_th;
+  int unsigned hold_max;
+  int unsigned bs_min;
+  int unsigned bs_gap;
+  int unsigned slip_th;
+  int unsigned sp_w;
+  int unsigned sp_n;
+  int unsigned slew;
+} tb_lock_prof_t;
+
+// Host view of one requeue template
+typedef struct {
+  int unsigned id;
+  bit size_16k;
+  int unsigned k;
+  int unsigned nbins;
+  int unsigned nbins_warm;
+  int unsigned excl;
+  int unsigned prod_shift;
+  int unsigned pwr_shift;
+  int step;
+  int unsigned th_noise;
+  int unsigned th_second;
+  int unsigned code_rate;
+  int unsigned code_rate0;
+  longint unsigned period0;
+  int unsigned per_aid;
+} tb_tmpl_t;
+
 // ACQUISITION ENGINE
 localparam logic [31:0] JOB_MASKS[JOB_REGS] = '{
     32'h07FF_FFFF,
@@ -93,6 +207,9 @@ class sgn_top_env;
 
   // Last correlator record seen per channel and tag
   longint last_idx_by_key[string];
+
+  // Arms give a secondary index moved on by arm_sec_shift from the truth.
+  int arm_sec_shift = 0;
 
   function new(string name, sgn_tb_sig_gen generator, int run_time_us);
     test_name = name;
@@ -398,6 +515,7 @@ class sgn_top_env;
     longint period;
     longint code_rate;
     longint carr_rate;
+    int sec_idx;
     sat = sat_by_ch[ch];
     edge_min = real'(now_index + margin + offset_estimate);
     phase_chips = sat.code_phase(edge_min);
@@ -425,8 +543,9 @@ class sgn_top_env;
     values.push_back(32'(period & 16'hFFFF));
     addrs.push_back(REG_ARM_PERIOD_INT);
     values.push_back(32'((period >> 16) & 24'hFF_FFFF));
+    sec_idx = int'((epoch + longint'(arm_sec_shift)) % sat.sec_len);
     addrs.push_back(REG_ARM_EPOCH);
-    values.push_back(32'(epoch & 16'hFFFF) | (32'(epoch % sat.sec_len) << 16));
+    values.push_back(32'(epoch & 16'hFFFF) | (32'(sec_idx) << 16));
     addrs.push_back(REG_ARM_CARR_RATE);
     values.push_back(32'(carr_rate));
     addrs.push_back(REG_ARM_CODE_RATE);
@@ -451,7 +570,7 @@ class sgn_top_env;
          target,
          period,
          epoch & 16'hFFFF,
-         epoch % sat.sec_len,
+         sec_idx,
          32'(carr_rate),
          code_rate,
          code_ofs,
@@ -848,7 +967,7 @@ class sgn_top_env;
     logic [31:0] enable;
     reg_read(REG_IRQ_STATUS, status);
     reg_read(REG_IRQ_ENABLE, enable);
-    check(irq == ((status & enable & 32'h3FF) != 0), $sformatf(
+    check(irq == ((status & enable & ((32'h1 << IRQ_W) - 1)) != 0), $sformatf(
           "%s: o_irq %0b with status %h enable %h", when, irq, status, enable));
   endtask
 
@@ -1500,6 +1619,221 @@ class sgn_top_env;
         frozen,
         full
         ));
+  endtask
+
+  // LOCK MONITOR AND RECOVERY
+  function logic [31:0] lock_cfg_word(input tb_lock_cfg_t cfg);
+    return 32'(cfg.rec_en) | (32'(cfg.boc) << 1) | (32'(cfg.xc_weak) << 2) |
+        (32'(cfg.pilot) << 3) | ((cfg.profile & 32'h3) << 4) | ((cfg.tmpl & 32'h1) << 6) |
+        (32'(cfg.start) << 7) | ((cfg.bit_len & 32'h1F) << 8) | ((cfg.partner & 32'h3F) << 16) |
+        (32'(cfg.partner_valid) << 22) | ((cfg.ratio & 32'h7) << 24);
+  endfunction
+
+  // LOCK command, logged with the sample index before and after it.
+  task lock_command(input int ch, input tb_lock_cfg_t cfg);
+    logic [31:0] word;
+    longint index_at_issue;
+    longint index_done;
+    int tag;
+    word = lock_cfg_word(cfg);
+    tag  = tag_by_ch.exists(ch) ? tag_by_ch[ch] : 0;
+    read_sample_index(index_at_issue);
+    reg_write(REG_LOCK_CFG, word);
+    reg_write(REG_LOCK_CODE_OFS, 32'(cfg.code_ofs));
+    host_command(CMD_LOCK, ch);
+    read_sample_index(index_done);
+    note($sformatf(
+         "lock p=%0d ch=%0d cfg=%0d code_ofs=%0d tag=%0d index_at_issue=%0d index_done=%0d",
+         phase,
+         ch,
+         word,
+         cfg.code_ofs,
+         tag,
+         index_at_issue,
+         index_done
+         ));
+  endtask
+
+  // Staging registers of one lock profile, read back, then LPROF_CMD.
+  task write_lock_profile(input int index, input tb_lock_prof_t prof);
+    logic [31:0] values[LPROF_REGS];
+    string line;
+    values[0] = (prof.nw_m & 32'h1F) | ((prof.nw_k & 32'hFF) << 8) |
+        ((prof.cn0_bias & 32'hFF) << 16) | ((prof.pli_th & 32'hFF) << 24);
+    values[1] = (prof.out_w & 32'h3F) | ((prof.out_n & 32'hF) << 8) | ((prof.nf_k & 32'hF) << 12) |
+        ((prof.out_th & 32'hFFFF) << 16);
+    values[2] = (prof.hold_max & 32'hFF) | ((prof.bs_min & 32'h3F) << 8) |
+        ((prof.bs_gap & 32'h3F) << 16);
+    values[3] = prof.slip_th & 32'hFFFF;
+    values[4] = (prof.sp_w & 32'h3F) | ((prof.sp_n & 32'h3F) << 8);
+    values[5] = prof.slew;
+    line = $sformatf("lprof p=%0d idx=%0d", phase, index);
+    for (int r = 0; r < LPROF_REGS; r++) begin
+      reg_write(REG_LPROF_BASE + 16'(4 * r), values[r]);
+      line = {line, $sformatf(" r%0d=%0d", r, values[r])};
+    end
+    for (int r = 0; r < LPROF_REGS; r++)
+      expect_reg(REG_LPROF_BASE + 16'(4 * r), 32'hFFFF_FFFF, values[r] & LPROF_MASKS[r], $sformatf(
+                 "lock profile staging register %0d reads back", r));
+    reg_write(REG_LPROF_CMD, 32'(index));
+    note(line);
+  endtask
+
+  // Staging registers of one requeue template, read back, then TMPL_CMD.
+  task write_template(input int index, input tb_tmpl_t tmpl);
+    logic [31:0] values[TMPL_REGS];
+    string line;
+    values[0] = (tmpl.id & 32'hFF) | (32'(tmpl.size_16k) << 9) | ((tmpl.k & 32'h1F) << 10) |
+        ((tmpl.nbins & 32'h7F) << 16) | ((tmpl.excl & 32'h1F) << 24);
+    values[1] = tmpl.nbins_warm & 32'h7F;
+    values[2] = (tmpl.prod_shift & 32'hF) | ((tmpl.pwr_shift & 32'h1F) << 8);
+    values[3] = 32'(tmpl.step);
+    values[4] = (tmpl.th_noise & 32'hFFFF) | (tmpl.th_second << 16);
+    values[5] = tmpl.code_rate;
+    values[6] = tmpl.code_rate0;
+    values[7] = tmpl.period0[31:0];
+    values[8] = 32'(tmpl.period0[39:32]);
+    values[9] = tmpl.per_aid;
+    line = $sformatf("tmpl p=%0d idx=%0d", phase, index);
+    for (int r = 0; r < TMPL_REGS; r++) begin
+      reg_write(REG_TMPL_BASE + 16'(4 * r), values[r]);
+      line = {line, $sformatf(" r%0d=%0d", r, values[r])};
+    end
+    for (int r = 0; r < TMPL_REGS; r++)
+      expect_reg(REG_TMPL_BASE + 16'(4 * r), 32'hFFFF_FFFF, values[r] & TMPL_MASKS[r], $sformatf(
+                 "template staging register %0d reads back", r));
+    reg_write(REG_TMPL_CMD, 32'(index));
+    note(line);
+  endtask
+
+  // The requeue template of a C/A search of K frames of 4,096 points.
+  function tb_tmpl_t ca_template(input int id, input int k, input int nbins, input int nbins_warm,
+                                 input real step_hz);
+    tb_tmpl_t tmpl;
+    tmpl = '{default: 0};
+    tmpl.id = id;
+    tmpl.k = k;
+    tmpl.nbins = nbins;
+    tmpl.nbins_warm = nbins_warm;
+    tmpl.excl = 8;
+    tmpl.prod_shift = 4;
+    tmpl.pwr_shift = 2;
+    tmpl.step = hz_rate(step_hz);
+    tmpl.th_noise = 192;
+    tmpl.th_second = 512;
+    tmpl.code_rate = CA_JOB_RATE;
+    tmpl.code_rate0 = int'(longint'(1.023e6 / FS_HZ * TWO_POW_32 + 0.5));
+    tmpl.period0 = longint'(CA_PERIOD_SAMPLES) << 16;
+    tmpl.per_aid = CA_PER_AID;
+    return tmpl;
+  endfunction
+
+  task rec_control(input bit enable, input int max_narrow, input int max_warm);
+    logic [31:0] value;
+    value = 32'(enable) | ((max_narrow & 32'hF) << 4) | ((max_warm & 32'hF) << 8);
+    reg_write(REG_REC_CTRL, value);
+    expect_reg(REG_REC_CTRL, 32'h0000_0FF1, value, "REC_CTRL reads back");
+    note($sformatf(
+         "recctrl p=%0d enable=%0d max_narrow=%0d max_warm=%0d", phase, enable, max_narrow, max_warm
+         ));
+  endtask
+
+  // Cross-correlation settings and the strong channels of the L1/E1 table.
+  task xc_settings(input int len, input int hi, input int lo, input int windows, input int gap,
+                   input int tol, input int bit_samples, input int strong_channels[$]);
+    logic [31:0] table_a;
+    logic [31:0] table_b;
+    table_a = '0;
+    table_b = '0;
+    foreach (strong_channels[i]) begin
+      if (i < 4) table_a[8*i+:8] = 8'h80 | 8'(strong_channels[i]);
+      else table_b[8*(i-4)+:8] = 8'h80 | 8'(strong_channels[i]);
+    end
+    reg_write(REG_XC_CTRL,
+              (32'(len) & 32'h3F) | ((32'(hi) & 32'h3F) << 8) |
+                  ((32'(lo) & 32'h3F) << 16) | ((32'(windows) & 32'hFF) << 24));
+    reg_write(REG_XC_GAP, 32'(gap));
+    reg_write(REG_XC_TOL, 32'(tol));
+    reg_write(REG_XC_MOD, 32'h0);
+    reg_write(REG_XC_INV, 32'h0);
+    reg_write(REG_XC_BIT, 32'(bit_samples));
+    reg_write(REG_XC_TABLE_L1_A, table_a);
+    reg_write(REG_XC_TABLE_L1_B, table_b);
+    note($sformatf(
+         "xc p=%0d len=%0d hi=%0d lo=%0d windows=%0d gap=%0d tol=%0d bit=%0d table=%h%h",
+         phase,
+         len,
+         hi,
+         lo,
+         windows,
+         gap,
+         tol,
+         bit_samples,
+         table_b,
+         table_a
+         ));
+  endtask
+
+  // CH_STATE of a channel; the tag the sequencer or an acquisition arm gave
+  // it becomes the host's view, so the next host command counts from it.
+  task sync_tag(input int ch, output logic [31:0] state);
+    reg_read(REG_CH_STATE + 16'(4 * ch), state);
+    tag_by_ch[ch] = int'(state[7:0]);
+    note($sformatf("chstate p=%0d ch=%0d tag=%0d run=%0d", phase, ch, state[7:0], state[8]));
+  endtask
+
+  task read_lock_state(input int ch, output logic [31:0] value);
+    reg_read(REG_LOCK_STATE + 16'(4 * ch), value);
+    note($sformatf(
+         "lockstate p=%0d ch=%0d tag=%0d cn0_valid=%0d cn0=%0d flags=%0d",
+         phase,
+         ch,
+         value[7:0],
+         value[8],
+         value[23:16],
+         value[31:24]
+         ));
+  endtask
+
+  task read_rec_maps(output logic [59:0] req, output logic [59:0] waiting,
+                     output logic [59:0] acq_req);
+    logic [31:0] lo;
+    logic [31:0] hi;
+    reg_read(REG_REC_REQ_LO, lo);
+    reg_read(REG_REC_REQ_HI, hi);
+    req = {hi[27:0], lo};
+    reg_read(REG_REC_WAIT_LO, lo);
+    reg_read(REG_REC_WAIT_HI, hi);
+    waiting = {hi[27:0], lo};
+    reg_read(REG_ACQ_REQ_LO, lo);
+    reg_read(REG_ACQ_REQ_HI, hi);
+    acq_req = {hi[27:0], lo};
+    note($sformatf("recmap p=%0d req=%h wait=%h acq_req=%h", phase, req, waiting, acq_req));
+  endtask
+
+  // Polls a register every 20 us until (value & mask) == expected, or a
+  // timeout; returns whether it was seen.
+  task poll_reg(input logic [15:0] addr, input logic [31:0] mask, input logic [31:0] expected,
+                input real timeout_us, output bit seen);
+    logic [31:0] value;
+    longint unsigned limit;
+    limit = u_fe.edge_count + longint'(timeout_us * FS_HZ * 1.0e-6);
+    seen  = 0;
+    forever begin
+      reg_read(addr, value);
+      if ((value & mask) == expected) begin
+        seen = 1;
+        break;
+      end
+      if (u_fe.edge_count >= limit) break;
+      wait_us(20.0);
+    end
+  endtask
+
+  // Interrupt status bits 10 and 11, logged for the checker.
+  task note_irq_status(input string when, output logic [31:0] status);
+    reg_read(REG_IRQ_STATUS, status);
+    note($sformatf("irqstat p=%0d when=%s status=%0d", phase, when, status));
   endtask
 
 endclass

@@ -36,6 +36,7 @@ class sgn_top_test extends sgn_top_env;
       default: begin
         bit known;
         run_loop_test(known);
+        if (!known) run_lock_test(known);
         if (!known) check(0, {"unknown test ", test_name});
       end
     endcase
@@ -2215,6 +2216,667 @@ class sgn_top_test extends sgn_top_env;
     check_quiet_end("acq_queue");
     check(acq_recs.size() == 8, $sformatf(
           "eight acquisition records in the ring (%0d)", acq_recs.size()));
+  endtask
+
+  // LOCK MONITOR AND RECOVERY
+  // The lock settings are shortened so that each run fits in about 40 ms:
+  // windows of two reports, data bits of one epoch (bit_len 1) where bits
+  // matter, and cross-correlation windows of 8 bits.
+  task run_lock_test(output bit known);
+    known = 1;
+    case (test_name)
+      "lock_outage": test_lock_outage();
+      "lock_boc": test_lock_boc();
+      "lock_xcorr": test_lock_xcorr();
+      "lock_partner": test_lock_partner();
+      "lock_race": test_lock_race();
+      default: known = 0;
+    endcase
+  endtask
+
+  localparam int PROFILE_L5_HANDOFF = 5;  // L5 handed over in phase lock
+  localparam int LOCK_PROF_MS = 0;  // 1 ms epochs
+  localparam int LOCK_PROF_E1 = 1;  // 4 ms BOC(1,1) epochs
+  localparam int LOCK_PROF_WEAK = 2;  // 1 ms epochs near 36 dB-Hz
+  localparam int CA_HALF_CHIP_SLEW = 34_987;  // half a chip over a 1 ms epoch
+  localparam int E1_HALF_CHIP_SLEW = 8_747;  // half a chip over a 4 ms epoch
+
+  // A window is low when its prompt power is below 6 times the noise tap's
+  // per report, three times per report for windows of two.
+  function tb_lock_prof_t short_lock_profile(input int cn0_bias, input int out_w, input int out_n,
+                                             input int hold_max, input int slew);
+    tb_lock_prof_t prof;
+    prof = '{default: 0};
+    prof.nw_m = 1;
+    prof.nw_k = 4;
+    prof.cn0_bias = cn0_bias;
+    prof.pli_th = 128;
+    prof.out_w = out_w;
+    prof.out_n = out_n;
+    prof.nf_k = 4;
+    prof.out_th = 96;
+    prof.hold_max = hold_max;
+    prof.bs_min = 2;
+    prof.bs_gap = 2;
+    prof.slip_th = 16'h3000;
+    prof.sp_w = 2;
+    prof.sp_n = 2;
+    prof.slew = slew;
+    return prof;
+  endfunction
+
+  function tb_lock_cfg_t lock_cfg(input bit rec_en, input int profile);
+    tb_lock_cfg_t cfg;
+    cfg = '{default: 0};
+    cfg.rec_en = rec_en;
+    cfg.profile = profile;
+    cfg.bit_len = 1;
+    cfg.ratio = 1;
+    return cfg;
+  endfunction
+
+  // Common start of the lock tests: records of the given channels, the
+  // loop profiles and the two lock profiles.
+  task lock_bring_up(input int channels[$]);
+    logic [31:0] values[PROF_REGS];
+    start_up();
+    bring_up(32'h0, 32'h0, 16, channel_mask(channels));
+    reg_write(REG_IRQ_ENABLE, 32'hFFF);
+    note_aid();
+    load_profiles();
+    values = '{
+        coef(41984, 2),
+        coef(50374, 6),
+        0,
+        coef(55979, 5),
+        coef(44784, 6),
+        coef(55980, 2),
+        0,
+        freq_th(16'hFFFF, 16'hFFFF),
+        phase_th(16'hFFFF, 1, 0)
+    };
+    write_profile(PROFILE_L5_HANDOFF, values);
+    write_lock_profile(LOCK_PROF_MS, short_lock_profile(120, 2, 2, 4, CA_HALF_CHIP_SLEW));
+    write_lock_profile(LOCK_PROF_E1, short_lock_profile(96, 2, 3, 2, E1_HALF_CHIP_SLEW));
+    // At 36 dB-Hz a window of two reports falls below three times the
+    // noise in one case out of six, so weak channels take windows of four
+    // and a threshold of 1.5 times the noise per report.
+    write_lock_profile(LOCK_PROF_WEAK, short_lock_profile(120, 4, 3, 4, CA_HALF_CHIP_SLEW));
+  endtask
+
+  // Prompt well above the noise tap in the last records of a channel, read
+  // from the records drained so far.
+  task lock_finish(input string what);
+    final_drain();
+    check_quiet_end(what);
+    expect_reg(REG_LOCK_DROP, 32'hFFFF_FFFF, 32'h0, {what, ": LOCK_DROP"});
+    expect_reg(REG_REC_EVENT_DROP, 32'hFFFF_FFFF, 32'h0, {what, ": REC_EVENT_DROP"});
+    check_irq_level({what, " end"});
+  endtask
+
+  // LOSS IN A BLOCKAGE, REQUEUES, REACQUISITION
+  // The satellite is blocked from 7 to 15 ms. Narrow jobs of two frames run
+  // on fresh data one after the other; the first two are narrow searches and
+  // the rest warm ones (max_narrow 2), until one after the blockage arms the
+  // channel again.
+  localparam int OUTAGE_CH = 4;
+
+  task test_lock_outage();
+    int channels[$];
+    sgn_tb_sat sat;
+    tb_lock_cfg_t cfg;
+    logic [31:0] value;
+    logic [59:0] req;
+    logic [59:0] waiting;
+    logic [59:0] acq_req;
+    bit seen;
+    int tag_run;
+    gen.dc_offset[0] = 0.5;
+    sat = make_ca(3, 50.0, 1200.0, 100.3);
+    sat.if_hz = ACQ_TEST_IF_HZ;
+    sat.data = new[1];
+    sat.data[0] = 0;
+    sat.block_start = int'(7.0e-3 * FS_HZ);
+    sat.block_stop = int'(15.0e-3 * FS_HZ);
+    gen.add_sat(sat);
+    sat_by_ch[OUTAGE_CH] = sat;
+    channels = '{OUTAGE_CH};
+    lock_bring_up(channels);
+    acq_settings(32'h0000_0501, hz_rate(ACQ_TEST_IF_HZ), 32'h1115_5667, 32'h0EFC_4000);
+    write_template(0, ca_template(32, 2, 5, 9, 250.0));
+    rec_control(1, 2, 10);
+    assign_loop_channel(OUTAGE_CH, 1, 0, 0, PROFILE_CA, 1, 0);
+    cfg = lock_cfg(1, LOCK_PROF_MS);
+    lock_command(OUTAGE_CH, cfg);
+    arm_channel_err(OUTAGE_CH, 4096, 0.02, 2.0);
+    tag_run = tag_by_ch[OUTAGE_CH];
+    note($sformatf(
+         "expect lock_ch=%0d lock_tag=%0d block_start=%0d block_stop=%0d max_narrow=2 tmpl_id=32 tmpl_k=2 tmpl_nbins=5 tmpl_warm=9",
+         OUTAGE_CH,
+         tag_run,
+         longint'(sat.block_start) - offset_estimate,
+         longint'(sat.block_stop) - offset_estimate
+         ));
+    drain_enable = 1;
+
+    // Code lock before the blockage
+    wait_edge(longint'(sat.block_start - 30000));
+    read_lock_state(OUTAGE_CH, value);
+    check(value[7:0] == 8'(tag_run) && value[24+LOCK_FLAG_CODE], $sformatf(
+          "lock_outage: LOCK_STATE %h shows code lock under tag %0d before the blockage",
+          value,
+          tag_run
+          ));
+    note_irq_status("before_blockage", value);
+    check(!value[IRQ_LOSS] && !value[IRQ_RECOVERY], $sformatf(
+          "lock_outage: no LOSS or RECOVERY status before the blockage (%h)", value));
+
+    // The loss stops the channel under the next tag
+    poll_reg(REG_CH_STATE + 16'(4 * OUTAGE_CH), 32'h1FF, 32'((tag_run + 1) & 8'hFF), 8000.0, seen);
+    check(seen, "lock_outage: the sequencer stops the channel after the loss");
+    sync_tag(OUTAGE_CH, value);
+    note($sformatf("expect loss_seen_index=%0d", longint'(u_fe.edge_count) - offset_estimate));
+    check(u_fe.edge_count > longint'(sat.block_start), $sformatf(
+          "lock_outage: the stop follows the start of the blockage (edge %0d)", u_fe.edge_count));
+    read_rec_maps(req, waiting, acq_req);
+    check(waiting[OUTAGE_CH] || acq_req[OUTAGE_CH], $sformatf(
+          "lock_outage: the channel waits for a narrow result after the stop (REC_WAIT %h)", waiting
+          ));
+    note_irq_status("after_loss", value);
+    check(value[IRQ_LOSS] && !value[IRQ_RECOVERY], $sformatf(
+          "lock_outage: LOSS status set, RECOVERY clear after the loss (%h)", value));
+    read_lock_state(OUTAGE_CH, value);
+    check(value[7:0] == 8'(tag_run) && !value[24+LOCK_FLAG_CODE] && !value[8], $sformatf(
+          "lock_outage: the lost entry keeps tag %0d with code lock and C/N0 valid clear (%h)",
+          tag_run,
+          value
+          ));
+
+    // Reacquired by a narrow job after the blockage
+    poll_reg(REG_CH_STATE + 16'(4 * OUTAGE_CH), 32'h1FF, 32'h100 | 32'((tag_run + 2) & 8'hFF),
+             12000.0, seen);
+    check(seen, "lock_outage: a narrow job arms the channel again under the tag after the stop");
+    sync_tag(OUTAGE_CH, value);
+    check(u_fe.edge_count > longint'(sat.block_stop), $sformatf(
+          "lock_outage: the channel is armed again only after the blockage (edge %0d)",
+          u_fe.edge_count
+          ));
+    wait_us(50.0);
+    note_irq_status("after_reacquisition", value);
+    check(value[IRQ_RECOVERY], $sformatf(
+          "lock_outage: RECOVERY status set after the reacquisition (%h)", value));
+    read_rec_maps(req, waiting, acq_req);
+    check(!req[OUTAGE_CH] && !waiting[OUTAGE_CH] && !acq_req[OUTAGE_CH], $sformatf(
+          "lock_outage: no request or wait left after the reacquisition (%h %h %h)",
+          req,
+          waiting,
+          acq_req
+          ));
+
+    // Tracking again
+    wait_edge(longint'(real'(run_us) * 1.0e-6 * FS_HZ));
+    read_lock_state(OUTAGE_CH, value);
+    check(value[7:0] == 8'((tag_run + 2) & 8'hFF) && value[24+LOCK_FLAG_CODE], $sformatf(
+          "lock_outage: LOCK_STATE %h shows code lock under the new tag at the end", value));
+    lock_finish("lock_outage");
+  endtask
+
+  // BOC SIDE PEAK
+  // The E1 channel starts half a chip late, where the BOC(1,1) correlation
+  // has its first side peak. Very early and very late taps half a chip out
+  // (half_wide 128) see the main peak from there.
+  localparam int BOC_CH = 21;
+
+  task test_lock_boc();
+    int channels[$];
+    sgn_tb_sat sat;
+    tb_lock_cfg_t cfg;
+    logic [31:0] value;
+    bit seen;
+    int tag_run;
+    gen.dc_offset[0] = 0.5;
+    sat = make_mem("e1", 0, 4092, 0, 20'h0, 1, 50.0, -800.0, 2000.25);
+    sat.data = new[1];
+    sat.data[0] = 0;
+    gen.add_sat(sat);
+    sat_by_ch[BOC_CH] = sat;
+    channels = '{BOC_CH};
+    lock_bring_up(channels);
+    rec_control(1, 2, 2);
+    upload_code(sat);
+    assign_channel(BOC_CH, sat, 32, 128);
+    loop_command(BOC_CH, 1, 0, 0, PROFILE_E1, 1, 0);
+    note_sat(BOC_CH);
+    cfg = lock_cfg(1, LOCK_PROF_E1);
+    cfg.boc = 1;
+    lock_command(BOC_CH, cfg);
+    arm_channel_err(BOC_CH, 4096, 0.5, 0.0);
+    tag_run = tag_by_ch[BOC_CH];
+    note($sformatf("expect lock_ch=%0d lock_tag=%0d direction=1", BOC_CH, tag_run));
+    drain_enable = 1;
+
+    // Side peak found, re-centred by the sequencer
+    poll_reg(REG_IRQ_STATUS, 32'h1 << IRQ_LOSS, 32'h1 << IRQ_LOSS, 20000.0, seen);
+    check(seen, "lock_boc: the side peak raises the LOSS status");
+    note_irq_status("after_side_peak", value);
+    check(!value[IRQ_RECOVERY], $sformatf("lock_boc: no RECOVERY status for a re-center (%h)", value
+          ));
+    wait_edge(longint'(real'(run_us) * 1.0e-6 * FS_HZ));
+    sync_tag(BOC_CH, value);
+    check(value[8:0] == (9'h100 | 9'(tag_run)), $sformatf(
+          "lock_boc: the re-center keeps the channel running under its tag (CH_STATE %h)", value));
+    read_lock_state(BOC_CH, value);
+    check(value[7:0] == 8'(tag_run) && value[24+LOCK_FLAG_CODE], $sformatf(
+          "lock_boc: LOCK_STATE %h shows code lock at the end", value));
+    lock_finish("lock_boc");
+  endtask
+
+  // CROSS-CORRELATION
+  // The false channel's memory code is the strong C/A code moved by 20 chips
+  // with 460 of its 1,023 chips flipped, so it tracks the strong signal about
+  // 20 dB down, with its epochs ending 20 chips after the strong ones. The
+  // genuine weak satellite shares ten data bits with the strong one.
+  localparam int XC_STRONG_CH = 2;
+  localparam int XC_WEAK_CH = 8;
+  localparam int XC_FALSE_CH = 10;
+  localparam int XC_SHIFT = 20;
+  localparam int XC_FLIPS = 460;
+  localparam int XC_SHARED_FIRST = 12;
+  localparam int XC_SHARED_BITS = 10;
+
+  function sgn_tb_sat make_xc_false(input sgn_tb_sat strong_sat);
+    sgn_tb_sat sat;
+    int order[];
+    int pick;
+    int keep;
+    sat = new("xc_false");
+    sat.band = 0;
+    sat.boc = 0;
+    sat.use_mem = 1;
+    sat.mem_base = 0;
+    sat.code_len = strong_sat.code_len;
+    sat.code = new[strong_sat.code_len];
+    foreach (sat.code[j]) sat.code[j] = strong_sat.code[(j+XC_SHIFT)%strong_sat.code_len];
+    order = new[strong_sat.code_len];
+    foreach (order[j]) order[j] = j;
+    for (int j = strong_sat.code_len - 1; j > 0; j--) begin
+      pick = int'(gen.rng.below(j + 1));
+      keep = order[j];
+      order[j] = order[pick];
+      order[pick] = keep;
+    end
+    for (int j = 0; j < XC_FLIPS; j++) sat.code[order[j]] = !sat.code[order[j]];
+    sat.lfsr1 = '{default: 0};
+    sat.lfsr2 = '{default: 0};
+    sat.chip_hz = strong_sat.chip_hz;
+    sat.carrier_hz = strong_sat.carrier_hz;
+    sat.bit_epochs = strong_sat.bit_epochs;
+    sat.data = strong_sat.data;
+    sat.cn0_dbhz = strong_sat.cn0_dbhz - 20.0;
+    sat.doppler_hz = strong_sat.doppler_hz;
+    sat.delay_chips = strong_sat.delay_chips - real'(XC_SHIFT);
+    sat.carr_phase0 = strong_sat.carr_phase0;
+    sat.if_hz = strong_sat.if_hz;
+    return sat;
+  endfunction
+
+  task test_lock_xcorr();
+    int channels[$];
+    sgn_tb_sat strong_sat;
+    sgn_tb_sat weak_sat;
+    sgn_tb_sat false_sat;
+    tb_lock_cfg_t cfg;
+    logic [31:0] value;
+    logic [59:0] req;
+    logic [59:0] waiting;
+    logic [59:0] acq_req;
+    bit seen;
+    int strong_list[$];
+    real false_start;
+    gen.dc_offset[0] = 0.5;
+    strong_sat = make_ca(3, 56.0, 1500.0, 400.9);
+    strong_sat.bit_epochs = 1;
+    strong_sat.data = new[96];
+    foreach (strong_sat.data[i]) strong_sat.data[i] = gen.rng.next64() & 1;
+    weak_sat = make_ca(11, 36.0, 1500.0, 100.3);
+    weak_sat.bit_epochs = 1;
+    weak_sat.data = new[96];
+    foreach (weak_sat.data[i])
+      weak_sat.data[i] = (i >= XC_SHARED_FIRST && i < XC_SHARED_FIRST + XC_SHARED_BITS) ?
+          strong_sat.data[i] : 1'(gen.rng.next64() & 1);
+    gen.add_sat(strong_sat);
+    gen.add_sat(weak_sat);
+    false_sat = make_xc_false(strong_sat);
+    sat_by_ch[XC_STRONG_CH] = strong_sat;
+    sat_by_ch[XC_WEAK_CH] = weak_sat;
+    sat_by_ch[XC_FALSE_CH] = false_sat;
+    channels = '{XC_STRONG_CH, XC_WEAK_CH, XC_FALSE_CH};
+    lock_bring_up(channels);
+    rec_control(1, 2, 2);
+    strong_list = '{XC_STRONG_CH};
+    xc_settings(8, 8, 0, 3, 0, hz_rate(40.0), int'(CA_PERIOD_SAMPLES), strong_list);
+    foreach (channels[i]) assign_loop_channel(channels[i], 1, 0, 0, PROFILE_HANDOFF, 1, 0);
+    lock_command(XC_STRONG_CH, lock_cfg(0, LOCK_PROF_MS));
+    cfg = lock_cfg(1, LOCK_PROF_WEAK);
+    cfg.xc_weak = 1;
+    lock_command(XC_WEAK_CH, cfg);
+    lock_command(XC_FALSE_CH, cfg);
+    foreach (channels[i]) arm_channel_err(channels[i], 4096, 0.02, 2.0);
+    // The carrier NCO starts at phase zero, so the strong satellite's phase
+    // is moved to zero where the false channel starts, before either channel
+    // starts. Both then lock their phase within a few epochs, which leaves
+    // the run enough bits. The strong channel starts within a millisecond of
+    // it, and 1,500 Hz turns the phase by 1.5 cycles in 1 ms, the same for a
+    // Costas loop.
+    false_start = real'(arm_target_by_ch[XC_FALSE_CH]) / TWO_POW_16 + real'(offset_estimate);
+    strong_sat.carr_phase0 -= strong_sat.carr_phase(false_start);
+    strong_sat.carr_phase0 -= $floor(strong_sat.carr_phase0);
+    note_sat(XC_STRONG_CH);
+    note($sformatf(
+         "expect xc_strong=%0d xc_weak=%0d xc_false=%0d xc_false_tag=%0d xc_weak_tag=%0d",
+         XC_STRONG_CH,
+         XC_WEAK_CH,
+         XC_FALSE_CH,
+         tag_by_ch[XC_FALSE_CH],
+         tag_by_ch[XC_WEAK_CH]
+         ));
+    drain_enable = 1;
+
+    // The false channel is dropped and requeued; the acquisition engine is
+    // off, so its narrow request waits
+    poll_reg(REG_CH_STATE + 16'(4 * XC_FALSE_CH), 32'h1FF,
+             32'((tag_by_ch[XC_FALSE_CH] + 1) & 8'hFF), real'(run_us) - 3000.0, seen);
+    check(seen, "lock_xcorr: the false channel is stopped after the cross-correlation");
+    sync_tag(XC_FALSE_CH, value);
+    wait_us(50.0);
+    read_rec_maps(req, waiting, acq_req);
+    check(waiting[XC_FALSE_CH] && acq_req[XC_FALSE_CH] && !waiting[XC_WEAK_CH], $sformatf(
+          "lock_xcorr: the false channel's narrow request waits (REC_WAIT %h, ACQ_REQ %h)",
+          waiting,
+          acq_req
+          ));
+    note_irq_status("after_false_lock", value);
+    check(value[IRQ_LOSS] && !value[IRQ_RECOVERY], $sformatf(
+          "lock_xcorr: LOSS status set, RECOVERY clear (%h)", value));
+    wait_edge(longint'(real'(run_us) * 1.0e-6 * FS_HZ));
+    expect_reg(REG_CH_STATE + 16'(4 * XC_WEAK_CH), 32'h1FF, 32'h100 | 32'(tag_by_ch[XC_WEAK_CH]),
+               "lock_xcorr: the weak channel keeps running under its tag");
+    expect_reg(REG_CH_STATE + 16'(4 * XC_STRONG_CH), 32'h1FF,
+               32'h100 | 32'(tag_by_ch[XC_STRONG_CH]),
+               "lock_xcorr: the strong channel keeps running under its tag");
+    foreach (channels[i]) read_lock_state(channels[i], value);
+    lock_finish("lock_xcorr");
+  endtask
+
+  // PARTNER START OF AN L5 CHANNEL
+  // The L5 signal is the L1 one ten times finer in code and 0.8 L5 chip
+  // later, with no data. Its secondary code has 5 chips and the L1 data bits
+  // last 5 epochs and alternate, so bit sync comes within a few bits, and
+  // the bit position of an L1 epoch is the secondary index of the L5 epoch
+  // that starts with it, as with 20-epoch bits and NH10. The partner arm's
+  // code offset takes back 0.75 chip in its first epoch, so the DLL pulls in
+  // the rest. A second L5 channel, armed by the host with its secondary
+  // index three epochs off, finds the index by secondary sync and is
+  // corrected.
+  localparam int PARTNER_L1_CH = 12;
+  localparam int PARTNER_L5_CH = 30;
+  localparam int PARTNER_SEC_CH = 33;
+  localparam real PARTNER_DELAY_CHIPS = 0.8;
+  localparam real PARTNER_OFS_CHIPS = 0.75;
+  localparam int PARTNER_BIT_LEN = 5;
+  localparam logic [19:0] PARTNER_SEC_CODE = 20'h00005;  // 00101
+
+  task test_lock_partner();
+    int channels[$];
+    sgn_tb_sat l1;
+    sgn_tb_sat l5;
+    tb_lock_cfg_t cfg;
+    logic [31:0] value;
+    bit seen;
+    int code_ofs;
+    int tag_before;
+    int per_aid;
+    gen.dc_offset[0] = 0.5;
+    l1 = make_ca(24, 50.0, 1200.0, 250.4);
+    l1.bit_epochs = PARTNER_BIT_LEN;
+    l1.data = new[64];
+    foreach (l1.data[i]) l1.data[i] = 1'(i % 2);
+    l5 = make_l5(
+        13'h0A5F,
+        PARTNER_SEC_CODE,
+        PARTNER_BIT_LEN,
+        50.0,
+        1200.0 * 115.0 / 154.0,
+        10.0 * 250.4 - PARTNER_DELAY_CHIPS
+    );
+    l5.data = new[1];
+    l5.data[0] = 0;
+    gen.add_sat(l1);
+    gen.add_sat(l5);
+    sat_by_ch[PARTNER_L1_CH] = l1;
+    sat_by_ch[PARTNER_L5_CH] = l5;
+    sat_by_ch[PARTNER_SEC_CH] = l5;
+    channels = '{PARTNER_L1_CH, PARTNER_L5_CH, PARTNER_SEC_CH};
+    lock_bring_up(channels);
+    rec_control(1, 2, 2);
+    expect_reg(REG_REC_L5_CODE_RATE0, 32'hFFFF_FFFF, 32'h2AAA_AAAB,
+               "REC_L5_CODE_RATE0 reset value");
+    expect_reg(REG_REC_L5_PERIOD0_LO, 32'hFFFF_FFFF, 32'hEFC4_0000,
+               "REC_L5_PERIOD0_LO reset value");
+    per_aid = int'(longint'(real'(longint'(CA_PERIOD_SAMPLES) << 16) * FS_HZ / L5_HZ + 0.5));
+    reg_write(REG_REC_L5_PER_AID, 32'(per_aid));
+    note($sformatf("regval p=%0d name=REC_L5_PER_AID value=%0d", phase, per_aid));
+
+    // L1 channel with bit sync on 5-epoch bits
+    assign_loop_channel(PARTNER_L1_CH, 1, 0, 0, PROFILE_HANDOFF, 1, 0);
+    cfg = lock_cfg(0, LOCK_PROF_MS);
+    cfg.bit_len = PARTNER_BIT_LEN;
+    lock_command(PARTNER_L1_CH, cfg);
+    arm_channel_err(PARTNER_L1_CH, 4096, 0.02, 2.0);
+
+    // L5 channel armed by the host three indices off
+    assign_loop_channel(PARTNER_SEC_CH, 1, 0, 0, PROFILE_L5_HANDOFF, 1, 0);
+    cfg = lock_cfg(1, LOCK_PROF_MS);
+    cfg.pilot = 1;
+    lock_command(PARTNER_SEC_CH, cfg);
+    arm_sec_shift = 3;
+    arm_channel_err(PARTNER_SEC_CH, 4096, 0.05, 2.0);
+    arm_sec_shift = 0;
+
+    // L5 channel of the partner start, assigned and not armed
+    assign_loop_channel(PARTNER_L5_CH, 1, 0, 0, PROFILE_L5_HANDOFF, 1, 0);
+    code_ofs = -int'(PARTNER_OFS_CHIPS / real'(CA_PERIOD_SAMPLES) * TWO_POW_32 + 0.5);
+    note($sformatf(
+         "expect partner_l1=%0d partner_l5=%0d partner_sec=%0d sec_len=%0d sec_epoch=%0d sec_tag=%0d code_ofs=%0d ofs_chips=%.3f delay_chips=%.3f",
+         PARTNER_L1_CH,
+         PARTNER_L5_CH,
+         PARTNER_SEC_CH,
+         PARTNER_BIT_LEN,
+         arm_epoch_by_ch[PARTNER_SEC_CH],
+         tag_by_ch[PARTNER_SEC_CH],
+         code_ofs,
+         PARTNER_OFS_CHIPS,
+         PARTNER_DELAY_CHIPS
+         ));
+    drain_enable = 1;
+
+    // Code lock and bit sync of the L1 channel, then LOCK with start
+    poll_reg(REG_LOCK_STATE + 16'(4 * PARTNER_L1_CH),
+             32'h0000_00FF | (32'h1 << (24 + LOCK_FLAG_CODE)) | (32'h1 << (24 + LOCK_FLAG_SYNC)),
+             32'(tag_by_ch[PARTNER_L1_CH]) | (32'h1 << (24 + LOCK_FLAG_CODE)) |
+                 (32'h1 << (24 + LOCK_FLAG_SYNC)),
+             12000.0, seen);
+    check(seen, "lock_partner: the L1 channel reaches code lock and bit sync");
+    read_lock_state(PARTNER_L1_CH, value);
+    sync_tag(PARTNER_L5_CH, value);
+    check(value[8] == 0, "lock_partner: the L5 channel is not armed before the partner start");
+    tag_before = tag_by_ch[PARTNER_L5_CH];
+    cfg = lock_cfg(1, LOCK_PROF_MS);
+    cfg.pilot = 1;
+    cfg.partner = PARTNER_L1_CH;
+    cfg.partner_valid = 1;
+    cfg.ratio = 1;
+    cfg.code_ofs = code_ofs;
+    cfg.start = 1;
+    lock_command(PARTNER_L5_CH, cfg);
+    note($sformatf("expect partner_tag=%0d", tag_before));
+    poll_reg(REG_CH_STATE + 16'(4 * PARTNER_L5_CH), 32'h1FF,
+             32'h100 | 32'((tag_before + 1) & 8'hFF), 2000.0, seen);
+    check(seen, "lock_partner: the partner start arms the L5 channel under the next tag");
+    sync_tag(PARTNER_L5_CH, value);
+    wait_us(50.0);
+    note_irq_status("after_partner_start", value);
+    check(value[IRQ_RECOVERY], $sformatf(
+          "lock_partner: RECOVERY status set by the partner start (%h)", value));
+
+    wait_edge(longint'(real'(run_us) * 1.0e-6 * FS_HZ));
+    read_lock_state(PARTNER_L5_CH, value);
+    check(
+        value[7:0] == 8'(tag_by_ch[PARTNER_L5_CH]) && value[24+LOCK_FLAG_CODE] &&
+              value[24+LOCK_FLAG_SYNC],
+        $sformatf(
+        "lock_partner: LOCK_STATE %h of the partner-started channel shows code lock and secondary sync",
+        value
+        ));
+    read_lock_state(PARTNER_SEC_CH, value);
+    check(value[7:0] == 8'(tag_by_ch[PARTNER_SEC_CH]) && value[24+LOCK_FLAG_SYNC], $sformatf(
+          "lock_partner: LOCK_STATE %h of the host-armed L5 channel shows secondary sync", value));
+    note_irq_status("end", value);
+    check(!value[IRQ_LOSS], $sformatf("lock_partner: no loss declared (%h)", value));
+    lock_finish("lock_partner");
+  endtask
+
+  // REASSIGNMENT RACING RECOVERY
+  // Both satellites are blocked from 4 ms, long enough for three windows of
+  // two reports, so both channels are lost and requeued while the
+  // acquisition engine is off, and the narrow requests wait. Channel A is
+  // reassigned with its request waiting. The engine is then enabled, and
+  // channel B is reassigned while its job waits for samples of a sky where
+  // its old satellite is back.
+  localparam int RACE_A_CH = 0;
+  localparam int RACE_B_CH = 7;
+
+  task test_lock_race();
+    int channels[$];
+    sgn_tb_sat old_a;
+    sgn_tb_sat old_b;
+    sgn_tb_sat new_a;
+    sgn_tb_sat new_b;
+    tb_lock_cfg_t cfg;
+    logic [31:0] value;
+    logic [31:0] done;
+    logic [59:0] req;
+    logic [59:0] waiting;
+    logic [59:0] acq_req;
+    bit seen;
+    gen.dc_offset[0] = 0.5;
+    old_a = make_ca(3, 50.0, 1200.0, 100.3);
+    old_b = make_ca(11, 50.0, -2500.0, 700.7);
+    new_a = make_ca(24, 50.0, 2100.0, 412.6);
+    new_b = make_ca(19, 50.0, 300.0, 850.2);
+    old_a.block_start = int'(4.0e-3 * FS_HZ);
+    old_a.block_stop = int'(11.5e-3 * FS_HZ);
+    old_b.block_start = int'(4.0e-3 * FS_HZ);
+    old_b.block_stop = int'(11.0e-3 * FS_HZ);
+    old_b.data = new[1];
+    old_b.data[0] = 0;
+    old_a.if_hz = ACQ_TEST_IF_HZ;
+    old_b.if_hz = ACQ_TEST_IF_HZ;
+    new_a.if_hz = ACQ_TEST_IF_HZ;
+    new_b.if_hz = ACQ_TEST_IF_HZ;
+    gen.add_sat(old_a);
+    gen.add_sat(old_b);
+    gen.add_sat(new_a);
+    gen.add_sat(new_b);
+    sat_by_ch[RACE_A_CH] = old_a;
+    sat_by_ch[RACE_B_CH] = old_b;
+    channels = '{RACE_A_CH, RACE_B_CH};
+    lock_bring_up(channels);
+    acq_settings(32'h0000_0500, hz_rate(ACQ_TEST_IF_HZ), 32'h1115_5667, 32'h0EFC_4000);
+    write_template(0, ca_template(32, 2, 5, 9, 250.0));
+    rec_control(1, 2, 10);
+    cfg = lock_cfg(1, LOCK_PROF_MS);
+    foreach (channels[i]) begin
+      assign_loop_channel(channels[i], 1, 0, 0, PROFILE_HANDOFF, 1, 0);
+      lock_command(channels[i], cfg);
+    end
+    foreach (channels[i]) arm_channel_err(channels[i], 4096, 0.02, 2.0);
+    note($sformatf(
+         "expect race_a=%0d race_b=%0d race_a_tag=%0d race_b_tag=%0d",
+         RACE_A_CH,
+         RACE_B_CH,
+         tag_by_ch[RACE_A_CH],
+         tag_by_ch[RACE_B_CH]
+         ));
+    drain_enable = 1;
+
+    // Both lost and requeued; the requests wait for the acquisition engine
+    poll_reg(REG_REC_WAIT_LO, (32'h1 << RACE_A_CH) | (32'h1 << RACE_B_CH),
+             (32'h1 << RACE_A_CH) | (32'h1 << RACE_B_CH), 12000.0, seen);
+    check(seen, "lock_race: both channels wait for a narrow result after their loss");
+    sync_tag(RACE_A_CH, value);
+    sync_tag(RACE_B_CH, value);
+    read_rec_maps(req, waiting, acq_req);
+    check(acq_req[RACE_A_CH] && acq_req[RACE_B_CH], $sformatf(
+          "lock_race: both narrow requests wait in the acquisition engine (ACQ_REQ %h)", acq_req));
+
+    // A is reassigned while its request waits
+    wait_edge(longint'(old_a.block_stop + 30000));
+    sat_by_ch[RACE_A_CH] = new_a;
+    assign_channel(RACE_A_CH, new_a, half_narrow_of(new_a), half_wide_of(new_a));
+    note_sat(RACE_A_CH);
+    arm_channel_err(RACE_A_CH, 4096, 0.02, 2.0);
+    read_rec_maps(req, waiting, acq_req);
+    check(!acq_req[RACE_A_CH] && !waiting[RACE_A_CH] && !req[RACE_A_CH], $sformatf(
+          "lock_race: the reassignment clears A's request and wait (ACQ_REQ %h, REC_WAIT %h)",
+          acq_req,
+          waiting
+          ));
+    check(acq_req[RACE_B_CH] && waiting[RACE_B_CH], $sformatf(
+          "lock_race: B's request still waits (ACQ_REQ %h, REC_WAIT %h)", acq_req, waiting));
+
+    // B's job takes the ring, and B is reassigned while it waits for samples
+    acq_settings(32'h0000_0501, hz_rate(ACQ_TEST_IF_HZ), 32'h1115_5667, 32'h0EFC_4000);
+    poll_reg(REG_ACQ_STATUS, 32'h10, 32'h10, 500.0, seen);
+    check(seen, "lock_race: B's narrow job is taken once the engine is enabled");
+    sat_by_ch[RACE_B_CH] = new_b;
+    assign_channel(RACE_B_CH, new_b, half_narrow_of(new_b), half_wide_of(new_b));
+    note_sat(RACE_B_CH);
+    arm_channel_err(RACE_B_CH, 4096, 0.02, 2.0);
+    reg_read(REG_ACQ_JOBS_DONE, done);
+    reg_read(REG_ACQ_STATUS, value);
+    check(done == 0 && value[4], $sformatf(
+          "lock_race: B's job still runs after the reassignment (ACQ_JOBS_DONE %0d, ACQ_STATUS %h)",
+          done,
+          value
+          ));
+    read_rec_maps(req, waiting, acq_req);
+    check(!waiting[RACE_B_CH] && !req[RACE_B_CH], $sformatf(
+          "lock_race: the reassignment ends B's wait (REC_WAIT %h)", waiting));
+    note($sformatf(
+         "expect race_a_new_tag=%0d race_b_new_tag=%0d", tag_by_ch[RACE_A_CH], tag_by_ch[RACE_B_CH]
+         ));
+    wait_acq_done(1, 6000.0, "lock_race");
+
+    wait_edge(longint'(real'(run_us) * 1.0e-6 * FS_HZ));
+    foreach (channels[i]) begin
+      expect_reg(REG_CH_STATE + 16'(4 * channels[i]), 32'h1FF,
+                 32'h100 | 32'(tag_by_ch[channels[i]]), $sformatf(
+                 "lock_race: channel %0d runs under the tag of its host arm", channels[i]));
+      read_lock_state(channels[i], value);
+      check(value[7:0] == 8'(tag_by_ch[channels[i]]) && value[24+LOCK_FLAG_CODE], $sformatf(
+            "lock_race: LOCK_STATE %h of channel %0d shows code lock under the new tag",
+            value,
+            channels[i]
+            ));
+    end
+    read_rec_maps(req, waiting, acq_req);
+    check(req == '0 && waiting == '0 && acq_req == '0, "lock_race: no request or wait is left");
+    note_irq_status("end", value);
+    check(value[IRQ_LOSS] && !value[IRQ_RECOVERY], $sformatf(
+          "lock_race: LOSS status set, and no reacquisition sets RECOVERY (%h)", value));
+    expect_reg(REG_ACQ_JOBS_DONE, 32'hFFFF_FFFF, 32'h1, "lock_race: one narrow job ran");
+    lock_finish("lock_race");
   endtask
 
 endclass

@@ -57,6 +57,14 @@ $(eval $(call top_run,acq_cold,+run_us=24000))
 $(eval $(call top_run,acq_arm,+run_us=30000))
 $(eval $(call top_run,acq_queue,+run_us=19000))
 
+# Lock monitor and recovery sequencer with shortened lock settings. The
+# checker holds the events and the records of each run to the scenario.
+$(eval $(call top_run,lock_outage,+run_us=26000))
+$(eval $(call top_run,lock_boc,+run_us=32000))
+$(eval $(call top_run,lock_xcorr,+run_us=40000))
+$(eval $(call top_run,lock_partner,+run_us=34000))
+$(eval $(call top_run,lock_race,+run_us=22000))
+
 # top_long,NAME,PLUSARGS: a top-level run kept out of the default suite
 define top_long
 .PHONY: test-top_$(1)
