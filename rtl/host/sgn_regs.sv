@@ -112,7 +112,7 @@ module sgn_regs
     // INTERRUPTS
     input  logic [IRQ_W-1:0] i_irq_set,
     output logic             o_irq,
-    output logic             o_stalled  // STATUS.STALLED
+    output logic             o_stalled   // STATUS.STALLED
 );
 
   // INTERNAL ACCESS
