@@ -635,6 +635,12 @@ for a slewed epoch. Sequence numbers must have no gap. The testbench reads
        both channels end under their host tags with code lock, and the
        prompt is over ten times the noise tap.
 
+With the testbench built, two runs at a time on the shared machine took
+598 s (``test-top_lock_race``, 22 ms), 706 s (``test-top_lock_outage``, 26
+ms), 845 s (``test-top_lock_boc``, 32 ms), 869 s (``test-top_lock_partner``,
+34 ms) and 1,042 s (``test-top_lock_xcorr``, 40 ms), far above the three
+minutes we aim for. Each runs one seed.
+
 The secondary index set by an offset is also checked bit for bit in the
 engine testbench (case ``sec_set`` of ``test-engine``: on time with and
 without a rate, late, the last index so that the next epoch wraps, two in
