@@ -423,6 +423,7 @@
 #define SGN_DIR_RETARD       2u
 #define SGN_DROP_NO_PATH     1u
 #define SGN_DROP_FAILURES    2u
+#define SGN_DROP_NO_PARTNER  3u
 
 #define SGN_TL_SATURATED 1u
 #define SGN_TL_RESTART   2u
