@@ -112,7 +112,7 @@ built and its tests pass.
        record but not the C/N0, its valid bit and the lock monitor's flags,
        whose values depend on which reports the lock monitor has finished at
        the epoch sample. The register array itself is compared with the
-       model in ``test-lock_mon``.
+       model in ``make test-lock_mon``.
      - none
    * - Interrupt coalescing
      - Not built yet. ``o_irq`` follows the status bits directly.
