@@ -100,6 +100,19 @@ built and its tests pass.
        The partner arm takes the partner's epoch start from its dump index,
        so it is exact to half a sample.
      - none
+   * - Edges from the lock monitor with the reset lock settings
+     - With the reset ``LOCK`` settings a channel has a bit length of 1, so
+       the lock monitor declares bit sync at its first report in PLL mode and
+       sends that epoch to the loop processor as an edge. The loop processor
+       then sets edge valid and realigns, so a coherent length above one that
+       the host set without an edge starts running from that epoch, across
+       data-bit edges. A host must write ``LOCK`` with the channel's true bit
+       length (and a bit-sync profile) before it uses coherent sums. Sending
+       no edge for a bit length of 1 would remove this and is not done yet.
+       ``make test-top_loop_edge`` sets the bit length and a bit-sync count
+       that is not reached in its run, and the long pilot loop run by hand
+       (``make test-top_loop_pilot``) has not been run with the lock monitor.
+     - none
    * - Margin of the false-loss target
      - ``make test-lock_false`` counted 2 losses in 419,232 epochs at
        35 dB-Hz against the limit of 4.19, more than the 0.6 that a NumPy
@@ -122,11 +135,15 @@ built and its tests pass.
        top level.
      - none
    * - CI wall time
-     - A clean-clone ``.ci/run`` takes about 18.5 minutes on this machine,
-       above the ten minutes that the requirements aim at for ``lint``,
-       ``test`` and ``elab``. The top-level runs of 20 to 30 ms of samples
-       (closed loops and acquisition, two to seven minutes each) dominate,
-       and the mutant runs add about five minutes.
+     - In the last clean clone ``make lint elab test`` took 50.5 minutes on
+       this machine, above the half hour that the requirements aim at once
+       every unit runs at the top. The top-level runs of 20 to 40 ms of
+       samples (closed loops, acquisition and the lock tests, 10 to 17
+       minutes each) and the 400,000-epoch false-loss run dominate. The
+       mutant runs add more. That clone failed two tests whose expectations
+       predated the lock monitor (``top_loop_edge``, ``top_meas_smoke``),
+       which were then fixed in the tests and passed alone, so ``make
+       mutants`` did not run in it.
      - none
    * - 10 ppm slow processing clock
      - Takes about 30 minutes of simulation, so it runs outside the default
@@ -192,10 +209,11 @@ built and its tests pass.
        the copy of the mode array.
      - none
    * - Mutation testing
-     - 26 of the 30 mutants are drawn, those of the units built so far; the
-       lock unit's four follow with it. The measurement latch belongs to the
-       host unit, whose share was drawn before it existed, so none of its
-       lines has a mutant. Three of the seven acquisition rows fell on the
+     - All 30 mutants are drawn. The lock unit's four (M28 to M31) were run
+       against the lock tests, and M30 first survived, so the recovery test
+       gained a requeue of a BOC memory-code channel. The measurement latch
+       belongs to the host unit, whose share was drawn before it existed, so
+       none of its lines has a mutant. Three of the seven acquisition rows fell on the
        generated twiddle table. One row (M07, a
        reset value that is rewritten before it is read) is waived after
        reading the code, without an equivalence proof.

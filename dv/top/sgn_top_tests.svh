@@ -1338,10 +1338,11 @@ class sgn_top_test extends sgn_top_env;
         check(rec[3][31:0] == 32'(arm_carr_by_ch[ch]) && rec[3][63:32] == 32'(arm_code_by_ch[ch]),
               $sformatf("set %0d ch %0d: rates %h, armed %h %h", set + 1, ch, rec[3],
                         32'(arm_carr_by_ch[ch]), 32'(arm_code_by_ch[ch])));
-        // No blanking, no gap, loops off and no lock monitor
-        check(rec[4] == 64'h0 && rec[5] == 64'h0 && rec[6] == 64'h0 && rec[7] == 64'h0,
-              $sformatf("set %0d ch %0d: flagged count and lock word %h, then zeros", set + 1,
-                        ch, rec[4]));
+        // No blanking, no gap and loops off. The lock monitor's flags, C/N0 and
+        // its valid bit (bits 23:19 and 32:24) depend on its own settings.
+        check(rec[4][18:0] == '0 && rec[4][63:33] == '0 && rec[5] == 64'h0 &&
+              rec[6] == 64'h0 && rec[7] == 64'h0, $sformatf(
+              "set %0d ch %0d: flagged count and lock word %h, then zeros", set + 1, ch, rec[4]));
       end
     end
     check(rec_pos == meas_recs.size() &&
@@ -1762,6 +1763,12 @@ class sgn_top_test extends sgn_top_env;
     channels = '{14};
     loop_bring_up(channels, 100_003);
     assign_loop_channel(14, 1, 0, 0, PROFILE_CA, 2, 0);
+    // The edges here are the host's alone. With four-epoch bits and a bit-sync
+    // count of 63 (252 ms of transitions) the lock monitor sends none in the run.
+    reg_write(REG_LPROF_BASE + 16'h8, 32'h003F_3F00);
+    reg_write(REG_LPROF_CMD, 32'h0);
+    reg_write(REG_LOCK_CFG, 32'h0000_0400);
+    host_command(CMD_LOCK, 14);
     arm_channel_err(14, 4096, 0.05, 10.0);
     drain_enable = 1;
     wait_us(real'(run_us) / 3.0);
