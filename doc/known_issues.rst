@@ -143,7 +143,8 @@ built and its tests pass.
        mutant runs add more. That clone failed two tests whose expectations
        predated the lock monitor (``top_loop_edge``, ``top_meas_smoke``),
        which were then fixed in the tests and passed alone, so ``make
-       mutants`` did not run in it.
+       mutants`` did not run in it. The 30 mutants were run separately on
+       the final RTL (29 killed, M07 waived).
      - none
    * - 10 ppm slow processing clock
      - Takes about 30 minutes of simulation, so it runs outside the default

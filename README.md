@@ -165,7 +165,7 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | whole block after synthesis, slow corner, data pins only | 1,009,032 cells, 151,235 flip-flops, 219 macros; worst setup slack +120.6 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
 | top-level lock and recovery, shortened lock settings | outage to loss, requeues and reacquisition; side-peak start corrected; a genuine satellite 20 dB down at the same Doppler kept while a true cross-correlation lock is dropped and requeued; L5 started from its partner 0.8 chip late pulls in; reassigns racing a requeue and a narrow job | `make test-top_lock_outage`, `test-top_lock_boc`, `test-top_lock_xcorr`, `test-top_lock_partner`, `test-top_lock_race` |
 | lint, elaboration and the 61 tests in a clean clone | 50.5 minutes; 59 passed, and the two that failed (expectations older than the lock monitor) were fixed in the tests and pass alone | `bash .ci/run` (calls `make lint elab test`, then `make mutants`) |
-| planted faults (deliberate test bugs on copies) | lock unit: M28, M29 and M31 killed, M30 killed after the recovery test gained a BOC requeue; the other 26 as in their last full run (25 killed, M07 waived by reasoning) | `make mutants` |
+| planted faults (deliberate test bugs on copies) | all 30 run on the final RTL: 29 killed (M30 after the recovery test gained a BOC requeue), one waived (M07, reasoning only) | `make mutants` |
 
 ## Known issues
 
