@@ -8,6 +8,7 @@ rtl/common/sgn_sync_bus.sv
 rtl/common/sgn_ram_sp.sv
 rtl/common/sgn_ram_2p.sv
 rtl/common/sgn_fifo.sv
+rtl/common/sgn_mul32.sv
 // SAMPLE INTERFACE
 rtl/fe/sgn_fe_capture.sv
 rtl/fe/sgn_cdc_fifo.sv

@@ -5,6 +5,7 @@ rtl/common/sgn_sync_bus.sv
 rtl/common/sgn_ram_sp.sv
 rtl/common/sgn_ram_2p.sv
 rtl/common/sgn_fifo.sv
+rtl/common/sgn_mul32.sv
 rtl/acq/sgn_fft_twiddle.sv
 rtl/acq/sgn_fft_delay.sv
 rtl/acq/sgn_fft_stage.sv

@@ -107,9 +107,6 @@ module sgn_acq_arm
   end
 
   // MULTIPLIER
-  // An unsigned 32 x 32 product from four registered 16 x 16 partials,
-  // summed one add per stage. A signed multiplicand takes b off the high
-  // word at the end.
   logic [WORD_W-1:0] mul_a;
   logic [WORD_W-1:0] mul_b;
   logic mul_neg;
@@ -139,64 +136,19 @@ module sgn_acq_arm
     end
   end
 
-  logic [WORD_W-1:0] m0_a_r;
-  logic [WORD_W-1:0] m0_b_r;
-  logic m0_neg_r;
-  logic [WORD_W-1:0] m1_ll_r;
-  logic [WORD_W-1:0] m1_lh_r;
-  logic [WORD_W-1:0] m1_hl_r;
-  logic [WORD_W-1:0] m1_hh_r;
-  logic [WORD_W-1:0] m1_b_r;
-  logic m1_neg_r;
-  logic [WORD_W:0] m2_mid_r;
-  logic [WORD_W-1:0] m2_ll_r;
-  logic [WORD_W-1:0] m2_hh_r;
-  logic [WORD_W-1:0] m2_b_r;
-  logic m2_neg_r;
-  logic [WORD_W:0] m3_lo_r;
-  logic [HALF_W:0] m3_mid_hi_r;
-  logic [WORD_W-1:0] m3_hh_r;
-  logic [WORD_W-1:0] m3_b_r;
-  logic m3_neg_r;
-  logic [WORD_W-1:0] m4_lo_r;
-  logic [WORD_W-1:0] m4_hi_r;
-  logic [WORD_W-1:0] m4_b_r;
-  logic m4_neg_r;
   logic [WORD_W-1:0] prod_lo_r;
   logic [WORD_W-1:0] prod_hi_r;
 
-  always_ff @(posedge i_clk) begin
-    m0_a_r <= mul_a;
-    m0_b_r <= mul_b;
-    m0_neg_r <= mul_neg;
-
-    m1_ll_r <= m0_a_r[HALF_W-1:0] * m0_b_r[HALF_W-1:0];
-    m1_lh_r <= m0_a_r[HALF_W-1:0] * m0_b_r[WORD_W-1:HALF_W];
-    m1_hl_r <= m0_a_r[WORD_W-1:HALF_W] * m0_b_r[HALF_W-1:0];
-    m1_hh_r <= m0_a_r[WORD_W-1:HALF_W] * m0_b_r[WORD_W-1:HALF_W];
-    m1_b_r <= m0_b_r;
-    m1_neg_r <= m0_neg_r;
-
-    m2_mid_r <= {1'b0, m1_lh_r} + {1'b0, m1_hl_r};
-    m2_ll_r <= m1_ll_r;
-    m2_hh_r <= m1_hh_r;
-    m2_b_r <= m1_b_r;
-    m2_neg_r <= m1_neg_r;
-
-    m3_lo_r <= {1'b0, m2_ll_r} + {1'b0, m2_mid_r[HALF_W-1:0], HALF_W'(0)};
-    m3_mid_hi_r <= m2_mid_r[WORD_W:HALF_W];
-    m3_hh_r <= m2_hh_r;
-    m3_b_r <= m2_b_r;
-    m3_neg_r <= m2_neg_r;
-
-    m4_lo_r <= m3_lo_r[WORD_W-1:0];
-    m4_hi_r <= m3_hh_r + WORD_W'(m3_mid_hi_r) + WORD_W'(m3_lo_r[WORD_W]);
-    m4_b_r <= m3_b_r;
-    m4_neg_r <= m3_neg_r;
-
-    prod_lo_r <= m4_lo_r;
-    prod_hi_r <= m4_hi_r - (m4_neg_r ? m4_b_r : '0);
-  end
+  sgn_mul32 #(
+      .WORD_W(WORD_W)
+  ) u_mul (
+      .i_clk(i_clk),
+      .i_a  (mul_a),
+      .i_b  (mul_b),
+      .i_neg(mul_neg),
+      .o_lo (prod_lo_r),
+      .o_hi (prod_hi_r)
+  );
 
   // DOPPLER AND RATES
   logic signed [RATE_W-1:0] carr_rate_r;

@@ -51,7 +51,6 @@ module sgn_rec_partner
   localparam int STEP_SEC = STEP_REM + REM_IN_W;
   localparam int STEP_DONE = STEP_PER_HI + 1;
 
-  localparam int HALF_W = 16;
   localparam int WORD_W = 32;
   localparam int PERIOD_HI_W = PERIOD_W - WORD_W;
   localparam int SEC_LEN_W = SEC_W + 1;
@@ -115,9 +114,8 @@ module sgn_rec_partner
   end
 
   // MULTIPLIER
-  // An unsigned 32 x 32 product from four registered 16 x 16 partials. Only
-  // the high word is used, and a negative multiplicand takes b off it at the
-  // end, which gives the floor of the signed product over 2^32.
+  // The high word of a negative multiplicand's product is the floor of the
+  // signed product over 2^32.
   logic [WORD_W-1:0] mul_a;
   logic [WORD_W-1:0] mul_b;
   logic mul_neg;
@@ -142,63 +140,21 @@ module sgn_rec_partner
     end
   end
 
-  logic [WORD_W-1:0] m0_a_r;
-  logic [WORD_W-1:0] m0_b_r;
-  logic m0_neg_r;
-  logic [WORD_W-1:0] m1_ll_r;
-  logic [WORD_W-1:0] m1_lh_r;
-  logic [WORD_W-1:0] m1_hl_r;
-  logic [WORD_W-1:0] m1_hh_r;
-  logic [WORD_W-1:0] m1_b_r;
-  logic m1_neg_r;
-  logic [WORD_W:0] m2_mid_r;
-  logic [WORD_W-1:0] m2_ll_r;
-  logic [WORD_W-1:0] m2_hh_r;
-  logic [WORD_W-1:0] m2_b_r;
-  logic m2_neg_r;
-  logic m3_carry_r;
-  logic [HALF_W:0] m3_mid_hi_r;
-  logic [WORD_W-1:0] m3_hh_r;
-  logic [WORD_W-1:0] m3_b_r;
-  logic m3_neg_r;
-  logic [WORD_W-1:0] m4_hi_r;
-  logic [WORD_W-1:0] m4_b_r;
-  logic m4_neg_r;
   logic [WORD_W-1:0] prod_hi_r;
-  logic [WORD_W:0] low_sum;
 
-  assign low_sum = {1'b0, m2_ll_r} + {1'b0, m2_mid_r[HALF_W-1:0], HALF_W'(0)};
-
-  always_ff @(posedge i_clk) begin
-    m0_a_r <= mul_a;
-    m0_b_r <= mul_b;
-    m0_neg_r <= mul_neg;
-
-    m1_ll_r <= m0_a_r[HALF_W-1:0] * m0_b_r[HALF_W-1:0];
-    m1_lh_r <= m0_a_r[HALF_W-1:0] * m0_b_r[WORD_W-1:HALF_W];
-    m1_hl_r <= m0_a_r[WORD_W-1:HALF_W] * m0_b_r[HALF_W-1:0];
-    m1_hh_r <= m0_a_r[WORD_W-1:HALF_W] * m0_b_r[WORD_W-1:HALF_W];
-    m1_b_r <= m0_b_r;
-    m1_neg_r <= m0_neg_r;
-
-    m2_mid_r <= {1'b0, m1_lh_r} + {1'b0, m1_hl_r};
-    m2_ll_r <= m1_ll_r;
-    m2_hh_r <= m1_hh_r;
-    m2_b_r <= m1_b_r;
-    m2_neg_r <= m1_neg_r;
-
-    m3_carry_r <= low_sum[WORD_W];
-    m3_mid_hi_r <= m2_mid_r[WORD_W:HALF_W];
-    m3_hh_r <= m2_hh_r;
-    m3_b_r <= m2_b_r;
-    m3_neg_r <= m2_neg_r;
-
-    m4_hi_r <= m3_hh_r + WORD_W'(m3_mid_hi_r) + WORD_W'(m3_carry_r);
-    m4_b_r <= m3_b_r;
-    m4_neg_r <= m3_neg_r;
-
-    prod_hi_r <= m4_hi_r - (m4_neg_r ? m4_b_r : '0);
-  end
+  sgn_mul32 #(
+      .WORD_W(WORD_W)
+  ) u_mul (
+      .i_clk(i_clk),
+      .i_a  (mul_a),
+      .i_b  (mul_b),
+      .i_neg(mul_neg),
+      // verilator lint_off PINCONNECTEMPTY
+      // Only the high word of each product is used.
+      .o_lo (),
+      // verilator lint_on PINCONNECTEMPTY
+      .o_hi (prod_hi_r)
+  );
 
   // RATES
   logic signed [RATE_W-1:0] carr_r;

@@ -12,6 +12,7 @@ SGN_ACQ_FILES = \
 	rtl/common/sgn_ram_sp.sv \
 	rtl/common/sgn_ram_2p.sv \
 	rtl/common/sgn_fifo.sv \
+	rtl/common/sgn_mul32.sv \
 	rtl/acq/sgn_acq_resampler.sv \
 	rtl/acq/sgn_acq_capture.sv \
 	rtl/acq/sgn_acq_codegen.sv \

@@ -12,6 +12,7 @@ SGN_RECOVERY_FILES = \
 	rtl/lock/sgn_lock_pkg.sv \
 	rtl/common/sgn_ram_sp.sv \
 	rtl/common/sgn_fifo.sv \
+	rtl/common/sgn_mul32.sv \
 	rtl/lock/sgn_rec_pkg.sv \
 	rtl/lock/sgn_rec_intake.sv \
 	rtl/lock/sgn_rec_req.sv \
