@@ -222,6 +222,12 @@ count, is unchanged), and a time-lost merge reports the cause of the gap just
 merged. Wherever several time-lost causes fall into one gap, the newest one
 names it. ``STATUS.TIME_LOST`` is sticky.
 
+``EV_GAP``, ``EV_TIME_LOST`` and ``EV_STALL`` wait in order in the block
+sequencer's four-entry event queue until the record writer takes them. An
+event that finds the queue full is lost and counted in ``EVENT_DROP`` bits
+7:0, and ``STATUS.EVENT_DROP`` is set. A stall pulse that meets a gap event in
+the same cycle is queued one cycle after it.
+
 A word that arrives in the same cycle as the stall pulse is counted before the
 stall, so the ``EV_STALL`` index follows it.
 
@@ -533,7 +539,12 @@ Dump path
 Each engine has a two-entry dump FIFO. A round-robin collector moves one dump
 per cycle into a 64-entry dump queue. When an engine's FIFO is full at a dump,
 the dump is dropped, ``DUMP_LOST`` is incremented, an ``EV_DUMP_LOST`` event
-is raised and the channel's next dump carries the ``dump_lost`` flag. The
+is raised and the channel's next dump carries the ``dump_lost`` flag. Each
+engine's ``EV_DUMP_LOST`` events wait in a two-entry queue in the collector,
+which passes one event per cycle to the record writer, round robin over the
+engines. A loss that finds its engine's queue full raises no event, is counted
+in ``EVENT_DROP`` bits 15:8 and sets ``STATUS.EVENT_DROP``. ``DUMP_LOST``
+counts it all the same. The
 loop processor takes dumps from the queue, and the record writer writes
 correlator records of the channels enabled in ``CORR_EN`` as the loop processor
 passes them on. Dumps of other channels are not recorded.
@@ -1643,7 +1654,10 @@ dropped until then.
 A dump of a channel not enabled in ``CORR_EN``, and an event while
 ``EVENT_EN`` is clear, is not a record and takes no sequence number. The
 writer takes at most one dump every other cycle from the dump queue. Events
-are taken first, and correlator and measurement records take turns.
+are taken first, and correlator and measurement records take turns. Every
+event source holds its events until the writer takes them, so while the
+memory side holds the writer off, events wait in their own queues and are
+lost only as those queues say.
 Measurement records wait in the latch until the writer takes them, and they
 are then written or dropped like any other record.
 
@@ -1768,8 +1782,10 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``EVENT_DROP``
      - RO
      - 0
-     - 7:0 ``EV_GAP`` and ``EV_TIME_LOST`` events lost because the block
-       sequencer's four-entry event queue was full (saturating)
+     - 7:0 ``EV_GAP``, ``EV_TIME_LOST`` and ``EV_STALL`` events lost
+       because the block sequencer's four-entry event queue was full, 15:8
+       ``EV_DUMP_LOST`` events lost because an engine's two-entry queue in
+       the collector was full (each saturating)
    * - 0x0100
      - ``IRQ_STATUS``
      - W1C
