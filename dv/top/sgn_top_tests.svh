@@ -37,6 +37,8 @@ class sgn_top_test extends sgn_top_env;
         bit known;
         run_loop_test(known);
         if (!known) run_lock_test(known);
+        if (!known) run_event_test(known);
+        if (!known) run_event_lock_test(known);
         if (!known) check(0, {"unknown test ", test_name});
       end
     endcase
@@ -2885,5 +2887,8 @@ class sgn_top_test extends sgn_top_env;
     expect_reg(REG_ACQ_JOBS_DONE, 32'hFFFF_FFFF, 32'h1, "lock_race: one narrow job ran");
     lock_finish("lock_race");
   endtask
+
+  `include "sgn_top_event_tests.svh"
+  `include "sgn_top_event_lock_tests.svh"
 
 endclass

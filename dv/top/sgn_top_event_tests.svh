@@ -1,0 +1,7 @@
+  // EVENT PATH
+  task run_event_test(output bit known);
+    known = 1;
+    case (test_name)
+      default: known = 0;
+    endcase
+  endtask
