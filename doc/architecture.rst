@@ -43,9 +43,10 @@ could never be made up, and one overflow would settle into a permanent loss of
 about three quarters of the samples. A gap is instead a marker inside a
 64-sample block that carries the number of missing sample periods. A second gap
 in the same block merges into the first, and after any gap the sequencer
-discards arriving samples while a complete block waits unstarted, which returns
-the backlog to nominal. A slow processing clock therefore loses samples at the
-rate of the clock error and a single transient loses nothing after it.
+discards arriving samples while a complete block waits unstarted. A slow
+processing clock therefore loses samples at the rate of the clock error. A gap
+of FIFO drops alone discards nothing, and at exactly six cycles a sample the
+lag it leaves is not made up, but a single transient loses nothing after it.
 
 The gap count is kept at full width. Only a count up to 255 can be advanced
 exactly by the channels, so a merged count above that marks the block

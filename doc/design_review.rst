@@ -34,7 +34,8 @@ Findings
      - high
      - A block always holds 64 arrived samples. A gap is a marker (offset and
        count) inside the block, a second gap merges into the first, and after
-       a gap the backlog is discarded back to its nominal level.
+       a gap arriving samples are discarded while a complete block waits
+       unstarted.
      - ``test-top_overflow`` (one transient, then no loss), ``test-top_slow_clock`` (2,000 ppm slow), ``test-block_seq``; ``test-top_slow_clock_10ppm`` (10 ppm slow, run outside the default
        suite)
    * - DR-02

@@ -162,6 +162,10 @@ blanked, with DC removal enabled for the band and shift k (1 to 15):
 A blanked sample leaves ``m`` unchanged and outputs zero. With DC removal
 disabled, ``y = x`` and ``m`` holds.
 
+A write of ``DC_CTRL`` applies from the next sample that leaves the delay
+line, and a write of ``BLANK_CTRL`` from the next sample that arrives.
+Blanking already decided for samples in the delay line stands.
+
 AGC statistics
 ~~~~~~~~~~~~~~
 
@@ -203,10 +207,11 @@ of the measurement epoch sample when it lies inside the block.
   discarded and becomes a gap.
 * After any gap the sequencer keeps discarding arriving samples, counted into
   the gap, while a complete block is waiting whose processing has not begun.
-  This returns the backlog to its nominal level, so one transient cannot leave
-  the path without margin.
+  A gap of FIFO drops alone discards nothing, because no complete block waits,
+  and at exactly six cycles a sample the lag it leaves is not made up.
 * When no FIFO entry has been read for ``STALL_LIMIT`` processing cycles, the
-  input is stalled. The sequencer raises an ``EV_STALL`` event and the
+  input is stalled. The watchdog starts with the first FIFO entry read after a
+  processing reset. The sequencer raises an ``EV_STALL`` event and the
   ``STALL`` interrupt status, and the next sample that arrives carries a
   time-lost gap (cause ``TL_STALL``). The event carries the index that the
   next sample written by the sequencer will have. The conditioner still holds
@@ -220,7 +225,9 @@ record instead, with its cause. A merge raises the event again with the new
 marker sample index and the full merged count (the gap start, index minus
 count, is unchanged), and a time-lost merge reports the cause of the gap just
 merged. Wherever several time-lost causes fall into one gap, the newest one
-names it. ``STATUS.TIME_LOST`` is sticky.
+names it, in the order the sequencer learns of them, so a restart bit on the
+first entry after a stall names the gap ``TL_RESTART``. ``STATUS.TIME_LOST``
+is sticky.
 
 ``EV_GAP``, ``EV_TIME_LOST`` and ``EV_STALL`` wait in order in the block
 sequencer's four-entry event queue until the record writer takes them. An
@@ -302,13 +309,16 @@ Chips are bits. Bit 0 maps to replica +1 and bit 1 to -1.
   64``. The host stores the first 64 chips again after the last chip (at chip
   positions ``len`` to ``len + 63``), because an engine reads two consecutive
   words per slot and continues across the end of the code without a second
-  fetch. Code length must be at least 128 chips.
+  fetch.
 * Secondary code: the chip of period p (counted in epochs) is XORed with bit
   ``s`` of ``sec_code``, where s is the secondary index of that period. The
   secondary index advances by one at each epoch, modulo ``sec_len_m1 + 1``.
   With ``sec_len_m1 = 0`` and bit 0 clear the secondary code has no effect.
 * BOC(1,1): with ``boc`` set, the replica of a tap is also inverted when bit 31
   of the tap's phase fraction is set (second half of the chip).
+* Every code must be at least 64 chips long (memory codes 128), so that at
+  ``CODE_RATE_MAX`` a code period lasts longer than a block and the longest
+  exact gap.
 
 The six taps are placed around the prompt phase F in units of 1/256 chip,
 with ``h = half_narrow`` and ``H = half_wide`` (``h <= H <= 256``):
@@ -338,7 +348,8 @@ The noise tap N uses the prompt replica multiplied by a noise sequence. The
 noise sequence is a 15-stage LFSR, all ones at the start chip, with output
 stage 14 and feedback ``stage14 ^ stage13`` shifted in at stage 0, stepped once
 per chip of the prompt, across epochs and gaps. The noise bit of the prompt
-chip g chips after the start chip is the output after g steps.
+chip g chips after the start chip is the output after g steps. A noise bit of
+1 inverts the replica, as a chip bit of 1 does.
 
 Carrier wipe-off and accumulation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -435,7 +446,8 @@ rates in force at I. If the prompt crosses into a new epoch between I and M,
 the dump is at M, and updates or offsets due at that epoch take effect at M.
 The c samples count as flagged in the epoch that contains I, and that epoch's
 dump carries the ``gap`` flag. Under time-lost c is taken as 0 and the dump
-of the epoch containing M carries ``time_lost``.
+of the epoch containing M carries ``time_lost``. A channel that starts at M
+has not advanced over that gap, and the gap does not flag its first dump.
 
 Measurement snapshot
 ~~~~~~~~~~~~~~~~~~~~
@@ -464,9 +476,16 @@ mark consumes the one-shot when it reaches the one-shot index, and advances the
 periodic index by one period when it reaches that index, so one set serves both
 when they coincide and a one-shot never holds back the periodic epochs. The
 host loads the periodic index before it sets ``PERIODIC``. A target whose
-index has already passed is marked at the next sample, and the latched index
-then differs from the requested one, which the record flags as moved. The
-same holds when the target falls in a gap.
+index has already passed is marked at the next sample that can be marked, and
+the latched index then differs from the requested one, which the record flags
+as moved. The same holds when the target falls in a gap.
+
+The sequencer marks at most one sample per block, and the next target reaches
+it by the fifth cycle after the marked sample is written. A target in the same
+block as the previous mark therefore counts as passed. A target at one of the
+four samples written after the previous mark may count as passed as well,
+which happens only when those samples are written one per cycle, as they are
+while the FIFO drains.
 
 At the marked sample the sixty snapshots are written into one bank of the
 double-buffered measurement RAM, with each channel's entry of the lock
@@ -544,8 +563,8 @@ engine's ``EV_DUMP_LOST`` events wait in a two-entry queue in the collector,
 which passes one event per cycle to the record writer, round robin over the
 engines. A loss that finds its engine's queue full raises no event, is counted
 in ``EVENT_DROP`` bits 15:8 and sets ``STATUS.EVENT_DROP``. ``DUMP_LOST``
-counts it all the same. The
-loop processor takes dumps from the queue, and the record writer writes
+counts it all the same. Events of dumps lost in one cycle come in any order.
+The loop processor takes dumps from the queue, and the record writer writes
 correlator records of the channels enabled in ``CORR_EN`` as the loop processor
 passes them on. Dumps of other channels are not recorded.
 
@@ -557,7 +576,10 @@ dumps coherently, runs the discriminators and loop filters of the channel and
 sends rate updates to the arbiter. It also passes the dumps of channels enabled
 in ``CORR_EN`` to the record writer unchanged and in order, and it presents one
 loop report per dump for the lock monitor. It takes at most 256 cycles per dump
-sustained, so 60 dumps drain in 15,360 cycles.
+sustained, so 60 dumps drain in 15,360 cycles. A dump of a channel enabled in
+``CORR_EN`` is taken only when its record can be passed on, so a record writer
+held off by the memory side holds the loops, and dumps are then lost as in
+Dump path.
 
 The arithmetic below is exact. ``>>>`` is an arithmetic shift right (rounding
 toward minus infinity), products are exact, ``|x|`` of the most negative value
@@ -856,7 +878,8 @@ sets the channel's bit in a 60-bit request map and replaces any request of that
 channel still waiting. A host ASSIGN, ARM or STOP accepted for a channel
 clears its bit, and other host commands leave it. When no job runs and
 ``ACQ_CTRL.ENABLE`` is set, a job is taken. Requested channels are taken in
-round-robin order, starting after the channel taken last. When requests and
+round-robin order, starting after the channel taken last. After reset the
+order starts at channel 0. When requests and
 queued host jobs both wait, the two sources alternate, starting with a request.
 A narrow request whose tag differs from the channel's tag when it is taken is
 dropped, with no search and no record.
@@ -941,7 +964,8 @@ It is detected when ``noise_sum > 0``, ``peak * noise_cnt * 16 > th_noise *
 noise_sum`` and ``peak * 256 > th_second * second``. A window of ``2W + 1``
 lags or fewer has no noise lags and never detects. A code shorter than the
 frame repeats in it, and so does its peak, so the window must then span one
-code period.
+code period. The result gives the code epoch only when the frame holds a whole
+number of code periods.
 
 FFT
 ~~~
@@ -1069,7 +1093,9 @@ Reports
 ~~~~~~~
 
 Reports enter a queue of 64 entries and are processed one at a time in
-order, each completely before the next. A report that finds the queue full is
+order, each completely before the next. The steps below run in the order of
+these sections, so the outage test uses the noise floor updated by the same
+report. A report that finds the queue full is
 dropped and counted in ``LOCK_DROP``. A channel is reinitialized by its first
 report after reset and by a report whose tag differs from the stored tag: its
 whole state is cleared, the tag is stored, ``e0 = r.epoch``, the previous
@@ -1199,7 +1225,7 @@ AWB and n are cleared. With ``A = ANB - AWB`` and ``B' = M * AWB - ANB``:
 
 * A <= 0 gives C/N0 0 and B' <= 0 gives C/N0 255.
 * Otherwise ``e = bitlen(A) - bitlen(B')``, the larger of the two is shifted
-  right by |e| so both have the same bit length, then both are shifted right
+  right by ``|e|`` so both have the same bit length, then both are shifted right
   by ``max(0, bitlen - 18)``. ``z = ratio(A', B'')`` is the CORDIC linear
   ratio of the loop processor (CORDIC section), between 2^14 and 2^16. With
   ``b = bitlen(z)`` and the six bits of z below its leading one as the index
@@ -1345,6 +1371,7 @@ replaces a waiting one of the same kind and channel. A host ``ASSIGN``,
 failure count and its wait for a result. The sequencer takes one request at
 a time, in the order index correction, re-center, requeue, partner start, and
 within a kind the lowest waiting channel above the one taken last, wrapping.
+After reset the order starts at channel 0.
 A request whose tag differs from the channel's tag in ``CH_STATE`` when it is
 taken is dropped with no command and no event.
 
@@ -1471,6 +1498,7 @@ record starts with this header word:
 
 The sequence number increments for every record presented to the writer,
 including dropped ones, so the first record written after a drop shows the gap.
+The first record presented after reset has sequence number 0.
 
 Correlator record (2 units):
 
@@ -1586,7 +1614,8 @@ Event record (1 unit):
    * - ``EV_DUMP_LOST``
      - 0x03
      - dump sample
-     - total of lost dumps
+     - ``DUMP_LOST`` when the event is sent, counting this loss and every
+       earlier one
    * - ``EV_STALL``
      - 0x04
      - next expected index
@@ -1647,9 +1676,11 @@ stays at the last good record, and the failed record, the records behind it
 and every later record are dropped and counted until the host clears
 ``DMA_CTRL.ENABLE``, so records written plus ``REC_DROP`` always equals records
 presented. While disabled, records are dropped and counted, but records
-already accepted finish and commit. Setting ``ENABLE`` copies ``RD_PTR`` into
-``WR_PTR`` and clears ``ERROR`` once no burst is outstanding, and records are
-dropped until then.
+already accepted finish and commit. Setting ``ENABLE`` (a write of 1 while it
+reads 0) copies ``RD_PTR`` into ``WR_PTR`` and clears ``ERROR`` once no burst
+is outstanding, and records are dropped until then. The copy discards every
+record not yet read, so a host that keeps them waits for ``DMA_STATUS.IDLE``
+after clearing ``ENABLE`` and reads up to ``WR_PTR`` first.
 
 A dump of a channel not enabled in ``CORR_EN``, and an event while
 ``EVENT_EN`` is clear, is not a record and takes no sequence number. The
@@ -1718,7 +1749,10 @@ All registers are 32 bits at 32-bit aligned addresses, and address bits 1:0
 are ignored. Writes honour ``wstrb`` per byte. A read returns its data three
 cycles after the address is taken, and a write takes effect in the cycle after
 both its address and data are held. Reads of write-only fields return zero. An access to an
-unmapped address completes with SLVERR, and a write there has no effect.
+unmapped address completes with SLVERR, and a write there has no effect. A
+write to a read-only register completes with OKAY and has no effect. A value
+taken as another reads back as written, and one stored as another reads back
+as stored.
 Reads and writes to the same address in the same cycle are ordered write
 first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
 
@@ -1752,7 +1786,8 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``SAMPLE_INDEX_LO``
      - RO
      - 0
-     - index bits 31:0 of the next sample; the read captures bits 47:32
+     - index bits 31:0 of the next sample to be written into a block; the
+       read captures bits 47:32
    * - 0x0014
      - ``SAMPLE_INDEX_HI``
      - RO
@@ -1777,7 +1812,9 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``STALL_LIMIT``
      - RW
      - 64
-     - 15:0 processing cycles without a FIFO entry before a stall
+     - 15:0 processing cycles without a FIFO entry before a stall. 0
+       disables the watchdog. A value of at most the processing cycles of
+       one sample period is not allowed.
    * - 0x0028
      - ``EVENT_DROP``
      - RO
@@ -2024,7 +2061,8 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``DMA_STATUS``
      - RO
      - 0x2
-     - 0 ``ERROR``, 1 ``IDLE`` (nothing outstanding), 3:2 last error response
+     - 0 ``ERROR``, 1 ``IDLE`` (nothing outstanding), 3:2 the error response
+       that stopped the writer
    * - 0x0908
      - ``RING_BASE_LO``
      - RW
@@ -2074,7 +2112,7 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``MEAS_PERIOD``
      - RW
      - 6138000
-     - period of the periodic epoch in samples (below 384 taken as 384)
+     - 31:0 period of the periodic epoch in samples (below 384 taken as 384)
    * - 0x0A08
      - ``MEAS_INDEX_LO``
      - RW
@@ -2252,7 +2290,7 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``LOCK_STALL``
      - RW
      - 0
-     - cycles of stall before every lock flag clears (0 never)
+     - 31:0 cycles of stall before every lock flag clears (0 never)
    * - 0x0E08
      - ``LOCK_DROP``
      - RO
@@ -2325,12 +2363,12 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``XC_TOL``
      - RW
      - 0
-     - Doppler tolerance, 2^-32 cycle per sample
+     - 31:0 Doppler tolerance, 2^-32 cycle per sample
    * - 0x0E4C
      - ``XC_MOD``
      - RW
      - 0
-     - Doppler modulus (0 for none)
+     - 31:0 Doppler modulus (0 for none)
    * - 0x0E50
      - ``XC_INV``
      - RW
@@ -2340,7 +2378,7 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``XC_BIT``
      - RW
      - 1227600
-     - sample periods per data bit
+     - 31:0 sample periods per data bit
    * - 0x0E58, 0x0E5C
      - ``XC_TABLE_L1_A``, ``XC_TABLE_L1_B``
      - RW
@@ -2427,7 +2465,7 @@ first. ``C`` marks a command register, ``W1C`` write-one-to-clear.
      - ``TMPL_CMD``
      - C
      -
-     - 0 template; copies the nine template staging registers into it
+     - 0 template; copies the ten template staging registers into it
    * - 0x0ED0, 0x0ED4
      - ``REC_REQ_LO``, ``REC_REQ_HI``
      - RO

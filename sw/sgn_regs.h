@@ -185,6 +185,10 @@
 #define SGN_STATUS_STALLED   (1u << 1)
 #define SGN_STATUS_EVENT_DROP (1u << 2)
 
+/* EVENT LOSS COUNTS */
+#define SGN_EVENT_DROP_SEQUENCER(v) ((uint32_t)(v) & 0xFFu)
+#define SGN_EVENT_DROP_DUMP_LOST(v) (((uint32_t)(v) >> 8) & 0xFFu)
+
 /* INTERRUPT BITS */
 #define SGN_IRQ_REC       (1u << 0)
 #define SGN_IRQ_DMA_ERR   (1u << 1)
