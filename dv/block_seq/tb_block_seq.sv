@@ -40,6 +40,7 @@ module tb_block_seq;
   cond_smp_t smp;
   logic event_valid;
   event_t event_word;
+  logic event_ready = 1'b1;
   logic [IDX_W-1:0] sample_idx;
   logic gap_pulse;
   logic time_lost_pulse;
@@ -68,6 +69,7 @@ module tb_block_seq;
       .o_smp             (smp),
       .o_event_valid     (event_valid),
       .o_event           (event_word),
+      .i_event_ready     (event_ready),
       .o_sample_idx      (sample_idx),
       .o_gap_pulse       (gap_pulse),
       .o_time_lost_pulse (time_lost_pulse),
@@ -170,6 +172,8 @@ module tb_block_seq;
   exp_smp_t exp_smp[longint];
   bit desc_held_valid;
   blk_desc_t desc_held;
+  bit event_held;  // an event was offered and not taken in the last cycle
+  event_t event_held_word;
 
   // Observed counts
   longint seen_event_drops;
@@ -246,6 +250,7 @@ module tb_block_seq;
     exp_ra.delete();
     exp_smp.delete();
     desc_held_valid = 0;
+    event_held = 0;
     seen_event_drops = 0;
     seen_gap_pulses = 0;
     seen_lost_pulses = 0;
@@ -540,11 +545,19 @@ module tb_block_seq;
             "sample valid outside a slot (slot %0d offset %0d)", smp_slot, smp_off));
     end
 
-    // Events. While the event queue is being overrun, the order is checked
-    // at the end of that phase instead.
-    if (event_valid === 1'b1 && events_unordered) begin
-      seen_unordered.push_back(event_word);
-    end else if (event_valid === 1'b1) begin
+    // Events, taken on the handshake. An event offered and not taken must
+    // be offered again unchanged, and waiting time does not count against
+    // the latency bound.
+    if (event_held)
+      check(event_valid === 1'b1 && event_word == event_held_word, $sformatf(
+            "event code %0d idx %0d withdrawn or changed before it was taken",
+            event_held_word.code,
+            event_held_word.idx
+            ));
+    event_held = event_valid === 1'b1 && event_ready !== 1'b1;
+    event_held_word = event_word;
+    if (event_ready !== 1'b1) foreach (exp_events[i]) exp_events[i].deadline++;
+    if (event_valid === 1'b1 && event_ready === 1'b1) begin
       if (exp_events.size() == 0) begin
         check(0, $sformatf(
               "unexpected event code %0d idx %0d arg %0d",
@@ -569,7 +582,7 @@ module tb_block_seq;
             ));
       end
     end
-    if (!events_unordered && exp_events.size() > 0 && exp_events[0].deadline < now) begin
+    if (exp_events.size() > 0 && exp_events[0].deadline < now) begin
       exp_event_t want = exp_events.pop_front();
       check(0, $sformatf("missing event code %0d idx %0d arg %0d", want.code, want.idx, want.arg));
     end
@@ -650,8 +663,16 @@ module tb_block_seq;
   } directed_t;
 
   directed_t directed[$];  // inputs of the next cycles, ahead of the generator
-  bit events_unordered = 0;
-  event_t seen_unordered[$];
+
+  // EVENT READY
+  // The record writer holds events off for a while when the memory side is
+  // slow, and hold_all stands for a writer that takes nothing.
+  int unsigned hold_permille = 0;
+  bit hold_all = 0;
+
+  always @(posedge clk) begin
+    event_ready <= !hold_all && $urandom_range(999, 0) >= hold_permille;
+  end
 
   typedef enum int {
     PACE_NOMINAL,
@@ -929,22 +950,23 @@ module tb_block_seq;
   end
 
   // EVENT QUEUE OVERRUN
-  // The event queue holds EVENT_QUEUE_DEPTH marker events, and a stall event
-  // takes the output ahead of them. A stall held high for many cycles keeps
-  // the queue from draining while every word carries a gap, which the
-  // conditioner never does, so every marker event after the first
-  // EVENT_QUEUE_DEPTH is dropped and counted.
+  // With the writer taking nothing, the queue keeps the oldest
+  // EVENT_QUEUE_DEPTH events and every later one is lost and counted. Gap
+  // words arrive back to back into a fresh block, so each one marks or merges,
+  // and stall pulses fall between them or meet them. A stall that meets a gap
+  // word queues after that word's event, and the next cycle is left without
+  // an arrival, because the order against a gap event one cycle later is not
+  // specified.
   localparam int EVENT_QUEUE_DEPTH = 4;
   localparam int EVENT_DROP_MAX = 255;
   longint drops_expected = 0;
+  int unsigned cov_overrun_stall_meets_word = 0;
+  int unsigned cov_overrun_stall_alone = 0;
 
   task automatic overrun_events(int words);
-    int stall_cycles = words + 4 + EVENT_LAT_MAX;
-    int marks = 0;
-    exp_event_t want_marks[$];
-    exp_event_t want_stalls[$];
-    event_t seen_marks[$];
-    event_t seen_stalls[$];
+    int events;
+    int kept;
+    int stalls = 0;
 
     // Complete the block being written and let it run, so the overrun opens
     // a fresh block that its merges keep at offset 0.
@@ -968,77 +990,54 @@ module tb_block_seq;
     quiet_drain();
     check(writing == null && waiting.size() == 0, "no fresh block for the overrun");
     check(exp_events.size() == 0, "events still expected before the overrun");
-    seen_unordered.delete();
-    events_unordered = 1;
-    for (int step = 0; step < stall_cycles; step++) begin
+    hold_all = 1;
+    repeat (2) @(posedge clk);
+
+    for (int word = 0; word < words; word++) begin
       directed_t entry;
-      entry.valid = step >= 4 && step < 4 + words;
-      entry.stall = 1;
-      entry.word  = '0;
-      if (entry.valid) begin
-        entry.word.smp = cond_smp_t'(payload);
-        payload++;
-        entry.word.gap.gap = 1;
-        entry.word.gap.cnt = GAP_W'($urandom_range(3, 1));
-      end
+      int unsigned roll = $urandom_range(7, 0);
+      entry.valid = 1;
+      entry.stall = roll == 0 || word == 1;
+      entry.word = '0;
+      entry.word.smp = cond_smp_t'(payload);
+      payload++;
+      entry.word.gap.gap = 1;
+      entry.word.gap.cnt = GAP_W'($urandom_range(3, 1));
       directed.push_back(entry);
+      if (entry.stall) begin
+        stalls++;
+        cov_overrun_stall_meets_word++;
+        entry = '{valid: 0, stall: 0, word: '0};
+        directed.push_back(entry);
+      end else if (roll == 1 || word == 2) begin
+        stalls++;
+        cov_overrun_stall_alone++;
+        entry = '{valid: 0, stall: 1, word: '0};
+        directed.push_back(entry);
+      end
     end
     wait (directed.size() == 0);
-    repeat (2 * EVENT_LAT_MAX + EVENT_QUEUE_DEPTH) @(posedge clk);
-    events_unordered = 0;
+    repeat (EVENT_LAT_MAX) @(posedge clk);
 
-    // Split the model's events and the seen ones into stall and marker events
-    foreach (exp_events[i]) begin
-      if (exp_events[i].code == EV_STALL) want_stalls.push_back(exp_events[i]);
-      else want_marks.push_back(exp_events[i]);
-    end
-    exp_events.delete();
-    foreach (seen_unordered[i]) begin
-      if (seen_unordered[i].code == EV_STALL) seen_stalls.push_back(seen_unordered[i]);
-      else seen_marks.push_back(seen_unordered[i]);
-    end
-    marks = want_marks.size();
-    check(want_stalls.size() == stall_cycles, $sformatf(
-          "model holds %0d stall events for %0d stall cycles", want_stalls.size(), stall_cycles));
-    check(marks == words, $sformatf("model marks %0d events for %0d gap words", marks, words));
-    check(
-        seen_stalls.size() == want_stalls.size(), $sformatf(
-        "%0d stall events during the overrun, expected %0d", seen_stalls.size(), want_stalls.size()
-        ));
-    foreach (seen_stalls[i])
-      if (i < want_stalls.size())
-        check(seen_stalls[i].idx == want_stalls[i].idx, $sformatf(
-              "stall event %0d idx %0d, expected %0d", i, seen_stalls[i].idx, want_stalls[i].idx));
-
-    // The oldest marker events are kept, the later ones dropped.
-    check(seen_marks.size() == EVENT_QUEUE_DEPTH, $sformatf(
-          "%0d marker events kept through the overrun, expected %0d",
-          seen_marks.size(),
-          EVENT_QUEUE_DEPTH
-          ));
-    foreach (seen_marks[i])
-      if (i < want_marks.size())
-        check(
-            seen_marks[i].code == want_marks[i].code && seen_marks[i].idx == want_marks[i].idx &&
-                  seen_marks[i].arg == want_marks[i].arg,
-            $sformatf(
-            "kept event %0d code %0d idx %0d arg %0d, expected code %0d idx %0d arg %0d",
-            i,
-            seen_marks[i].code,
-            seen_marks[i].idx,
-            seen_marks[i].arg,
-            want_marks[i].code,
-            want_marks[i].idx,
-            want_marks[i].arg
-            ));
-    drops_expected += marks - EVENT_QUEUE_DEPTH;
+    // The model holds every event in order. The writer took none, so the
+    // first ones are in the queue and the rest were lost.
+    events = exp_events.size();
+    check(events == words + stalls, $sformatf(
+          "model holds %0d events for %0d gap words and %0d stalls", events, words, stalls));
+    kept = EVENT_QUEUE_DEPTH;
+    while (exp_events.size() > kept) void'(exp_events.pop_back());
+    drops_expected += events - kept;
+    hold_all = 0;
+    repeat (2 * EVENT_LAT_MAX) @(posedge clk);
+    check(exp_events.size() == 0, $sformatf(
+          "%0d queued events not delivered after the overrun", exp_events.size()));
     check(seen_event_drops == drops_expected, $sformatf(
           "%0d event drop pulses, expected %0d", seen_event_drops, drops_expected));
     check(
         int'(event_drop_count) == (drops_expected > EVENT_DROP_MAX ? EVENT_DROP_MAX :
                                      int'(drops_expected)),
         $sformatf("event drop count %0d after %0d drops", event_drop_count, drops_expected));
-    $display("block_seq: event queue overrun by %0d gap words, %0d drops in all", words,
+    $display("block_seq: event queue overrun by %0d events, %0d drops in all", events,
              drops_expected);
   endtask
 
@@ -1063,7 +1062,10 @@ module tb_block_seq;
     $display("block_seq: %0d mid-traffic resets, %0d arrivals held by the guard band", cov_resets,
              cov_guard_holds);
     $display("block_seq: %0d stall pulses with an arrival in the same cycle", cov_stall_with_word);
+    $display("block_seq: overrun stalls: %0d with a gap word, %0d alone",
+             cov_overrun_stall_meets_word, cov_overrun_stall_alone);
     check(cov_stall_with_word > 0, "no stall pulse met an arrival");
+    check(cov_overrun_stall_meets_word > 0, "no stall pulse met a gap event");
     $display("%0d passed, %0d failed", checks_passed, checks_failed);
     if (checks_failed != 0) $fatal(1, "block_seq: %0d checks failed", checks_failed);
     $finish;
@@ -1084,12 +1086,14 @@ module tb_block_seq;
     meas_enable = 1;
     run_blocks(60);
 
-    // Slightly slow input
+    // Slightly slow input, with the writer taking events late
     pace = PACE_SLOW;
+    hold_permille = 300;
     run_blocks(40);
 
     // Stalls
     gap_permille = 10;
+    hold_permille = 500;
     repeat (6) begin
       plan_stall();
       run_blocks(3);
@@ -1116,6 +1120,7 @@ module tb_block_seq;
     // Bursts after pauses, as the FIFO drains after a processing clock hold-off
     pace = PACE_BURST;
     gap_permille = 20;
+    hold_permille = 300;
     run_blocks(100);
 
     // Mid-traffic resets of one to four cycles
@@ -1144,6 +1149,7 @@ module tb_block_seq;
     run_blocks(4);
 
     // Drain
+    hold_permille = 0;
     gap_permille = 0;
     big_gap_permille = 0;
     restart_permille = 0;

@@ -15,7 +15,8 @@ module tb_host;
   localparam int SRC_COL = 2;
   localparam int SRC_MEAS = 3;
   localparam int SRC_ACQ = 4;
-  localparam int NUM_SRC = 5;
+  localparam int SRC_RS = 5;
+  localparam int NUM_SRC = 6;
 
   // LOOP AND MEASUREMENT REGISTERS
   localparam logic [15:0] REG_LOOP_CTRL = 16'h0490;
@@ -198,6 +199,8 @@ module tb_host;
   logic [31:0] dump_lost_in = '0;
   logic event_drop_in = 1'b0;
   logic [EVENT_DROP_W-1:0] event_drop_count_in = '0;
+  logic dump_event_drop_in = 1'b0;
+  logic [EVENT_DROP_W-1:0] dump_event_drop_count_in = '0;
   agc_stats_t agc = '0;
   logic [31:0] agc_seq = '0;
   logic [IRQ_W-1:0] irq_stub = '0;  // GAP, TIME_LOST, DUMP_LOST, STALL and AGC sources
@@ -212,9 +215,13 @@ module tb_host;
   logic dq_pop;
   logic seq_ev_valid = 1'b0;
   event_t seq_ev = '0;
+  logic seq_ev_ready;
   logic col_ev_valid = 1'b0;
   event_t col_ev = '0;
   logic col_ev_ready;
+  logic rs_ev_valid = 1'b0;
+  event_t rs_ev = '0;
+  logic rs_ev_ready;
   logic meas_src_valid = 1'b0;
   meas_rec_t meas_src_rec = '0;
   logic meas_src_pop;
@@ -328,6 +335,8 @@ module tb_host;
       .i_dump_lost       (dump_lost_in),
       .i_event_drop      (event_drop_in),
       .i_event_drop_count(event_drop_count_in),
+      .i_dump_event_drop(dump_event_drop_in),
+      .i_dump_event_drop_count(dump_event_drop_count_in),
       .i_agc             (agc),
       .i_agc_seq         (agc_seq),
       .i_dma_status      (dma_status),
@@ -349,12 +358,13 @@ module tb_host;
       .o_acq_pop     (acq_src_pop),
       .i_seq_ev_valid(seq_ev_valid),
       .i_seq_ev      (seq_ev),
+      .o_seq_ev_ready(seq_ev_ready),
       .i_col_ev_valid(col_ev_valid),
       .i_col_ev      (col_ev),
       .o_col_ev_ready(col_ev_ready),
-      .i_rs_ev_valid (1'b0),
-      .i_rs_ev       ('0),
-      .o_rs_ev_ready (),
+      .i_rs_ev_valid (rs_ev_valid),
+      .i_rs_ev       (rs_ev),
+      .o_rs_ev_ready (rs_ev_ready),
       .i_cfg         (dma_cfg),
       .o_status      (dma_status),
       .o_rec_pulse   (rec_pulse),
@@ -473,6 +483,7 @@ module tb_host;
   int irq_set_on_write = -1;  // interrupt bit to set in the cycle a write takes effect
   bit event_drop_on_write = 0;  // event drop pulse in the cycle a write takes effect
   bit event_drop_next = 0;
+  bit dump_event_drop_next = 0;
   longint b_cycle = -1;  // last write response handshake
 
   always @(posedge clk) begin
@@ -516,6 +527,8 @@ module tb_host;
     irq_next = '0;
     event_drop_in <= rst_n && event_drop_next;
     event_drop_next = 0;
+    dump_event_drop_in <= rst_n && dump_event_drop_next;
+    dump_event_drop_next = 0;
     if (cycle > WATCHDOG_CYCLES) begin
       $display("FAIL cycle %0d: cycle watchdog", cycle);
       checks_failed++;
@@ -578,6 +591,12 @@ module tb_host;
   task automatic pulse_event_drop();
     @(posedge clk);
     event_drop_next = 1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic pulse_dump_event_drop();
+    @(posedge clk);
+    dump_event_drop_next = 1;
     repeat (3) @(posedge clk);
   endtask
 
@@ -666,6 +685,18 @@ module tb_host;
     return dump;
   endfunction
 
+  function automatic event_t random_rs_event();
+    event_t ev;
+    ev = '0;
+    ev.idx = {16'($urandom), 32'($urandom)};
+    ev.code = event_code_e'($urandom_range(int'(EV_SEC_SYNC), int'(EV_LOSS)));
+    ev.ch = CH_W'($urandom_range(NUM_CHANNELS - 1, 0));
+    ev.ch_valid = 1;
+    ev.tag = 8'($urandom);
+    ev.arg = 32'($urandom_range(255, 0));
+    return ev;
+  endfunction
+
   function automatic event_t random_event(bit collector);
     event_t ev;
     ev = '0;
@@ -689,10 +720,11 @@ module tb_host;
     return ev;
   endfunction
 
-  // Dump queue head and collector events, taken on the writer's handshakes.
-  // Sequencer events are one-cycle pulses, one per cycle from a request queue.
+  // Dump queue head and the three event sources, taken on the writer's
+  // handshakes.
   event_t col_queue[$];
   event_t seq_requests[$];
+  event_t rs_queue[$];
   dump_t taken_dump;
   event_t taken_event;
 
@@ -701,9 +733,11 @@ module tb_host;
       dump_queue.delete();
       col_queue.delete();
       seq_requests.delete();
+      rs_queue.delete();
       dq_valid <= 1'b0;
       col_ev_valid <= 1'b0;
       seq_ev_valid <= 1'b0;
+      rs_ev_valid <= 1'b0;
     end else begin
       if (dq_pop) begin
         check(dq_valid, "o_dq_pop without a valid dump");
@@ -720,12 +754,20 @@ module tb_host;
         if (event_en_mirror) present(SRC_COL, event_record(taken_event));
         events_sent[SRC_COL]++;
       end
-      if (seq_ev_valid) begin
-        if (event_en_mirror) present(SRC_SEQ, event_record(seq_ev));
+      if (seq_ev_valid && seq_ev_ready) begin
+        taken_event = seq_requests.pop_front();
+        if (event_en_mirror) present(SRC_SEQ, event_record(taken_event));
         events_sent[SRC_SEQ]++;
       end
+      if (rs_ev_valid && rs_ev_ready) begin
+        taken_event = rs_queue.pop_front();
+        if (event_en_mirror) present(SRC_RS, event_record(taken_event));
+        events_sent[SRC_RS]++;
+      end
       seq_ev_valid <= seq_requests.size() > 0;
-      if (seq_requests.size() > 0) seq_ev <= seq_requests.pop_front();
+      if (seq_requests.size() > 0) seq_ev <= seq_requests[0];
+      rs_ev_valid <= rs_queue.size() > 0;
+      if (rs_queue.size() > 0) rs_ev <= rs_queue[0];
       dq_valid <= dump_queue.size() > 0;
       if (dump_queue.size() > 0) dq_dump <= dump_queue[0];
       col_ev_valid <= col_queue.size() > 0;
@@ -763,6 +805,7 @@ module tb_host;
     logic [63:0] head = words[0] & ~64'h0000_FFFF_0000_0000;
     if (words[0][7:0] == 8'(REC_CORR)) src = SRC_DUMP;
     else if (words[0][7:0] == 8'(REC_EVENT) && words[0][55:48] == 8'(EV_DUMP_LOST)) src = SRC_COL;
+    else if (words[0][7:0] == 8'(REC_EVENT) && words[0][55:48] >= 8'(EV_LOSS)) src = SRC_RS;
     else if (words[0][7:0] == 8'(REC_EVENT)) src = SRC_SEQ;
     else if (words[0][7:0] inside {8'(REC_MEAS_HDR), 8'(REC_MEAS_CH)}) src = SRC_MEAS;
     else if (words[0][7:0] == TYPE_ACQ) src = SRC_ACQ;
@@ -844,8 +887,8 @@ module tb_host;
       repeat (20) @(posedge clk);
       reg_read(REG_DMA_STATUS, status);
       if (status[1] && (!sources_too || (dump_queue.size() == 0 && col_queue.size() == 0 &&
-                                         seq_requests.size() == 0 && acq_queue.size() == 0 &&
-                                         !acq_src_valid)))
+                                         seq_requests.size() == 0 && rs_queue.size() == 0 &&
+                                         acq_queue.size() == 0 && !acq_src_valid)))
         idle_reads++;
       else idle_reads = 0;
       polls++;
@@ -1391,16 +1434,20 @@ module tb_host;
   // TESTS: SEQUENCER EVENT DROPS
   task automatic test_event_drop();
     logic [EVENT_DROP_W-1:0] count;
+    logic [EVENT_DROP_W-1:0] dump_count;
 
-    // The count reads as the sequencer presents it, and writes do not reach it.
-    for (int k = 0; k < 4; k++) begin
+    // Bits 7:0 read as the block sequencer presents its count and bits 15:8
+    // as the collector presents its own, and writes reach neither.
+    for (int k = 0; k < 6; k++) begin
       count = (k == 3) ? '1 : EVENT_DROP_W'($urandom);
+      dump_count = (k == 4) ? '1 : EVENT_DROP_W'($urandom);
       event_drop_count_in <= count;
+      dump_event_drop_count_in <= dump_count;
       @(posedge clk);
-      reg_expect(REG_EVENT_DROP, 32'(count), " EVENT_DROP");
+      reg_expect(REG_EVENT_DROP, {16'h0000, dump_count, count}, " EVENT_DROP");
     end
     reg_write(REG_EVENT_DROP, 32'h0);
-    reg_expect(REG_EVENT_DROP, 32'(count), " EVENT_DROP after a write");
+    reg_expect(REG_EVENT_DROP, {16'h0000, dump_count, count}, " EVENT_DROP after a write");
 
     // Sticky STATUS.EVENT_DROP, cleared only by a one in its own bit. The
     // index moves first to clear STALLED.
@@ -1427,7 +1474,18 @@ module tb_host;
     reg_expect(REG_STATUS, 32'h4, " STATUS.EVENT_DROP set in the W1C cycle");
     reg_write(REG_STATUS, 32'h4);
     reg_expect(REG_STATUS, 32'h0, " STATUS.EVENT_DROP after a plain W1C");
+
+    // A lost EV_DUMP_LOST event sets the same bit and no interrupt status.
+    reg_write(REG_IRQ_STATUS, IRQ_ALL);
+    reg_expect(REG_IRQ_STATUS, 32'h0, " IRQ_STATUS before a collector drop");
+    pulse_dump_event_drop();
+    reg_expect(REG_STATUS, 32'h4, " STATUS.EVENT_DROP after a collector drop");
+    reg_expect(REG_STATUS, 32'h4, " STATUS.EVENT_DROP sticky after a collector drop");
+    reg_expect(REG_IRQ_STATUS, 32'h0, " IRQ_STATUS after a collector drop");
+    reg_write(REG_STATUS, 32'h4);
+    reg_expect(REG_STATUS, 32'h0, " STATUS after W1C of a collector drop");
     event_drop_count_in <= '0;
+    dump_event_drop_count_in <= '0;
   endtask
 
   // Same-cycle read and write of one address: the read sees the write.
@@ -2457,16 +2515,57 @@ module tb_host;
     col_queue.push_back(ev);
   endtask
 
+  task automatic push_rs_event(event_t ev);
+    rs_queue.push_back(ev);
+  endtask
+
+  // While the memory side holds the writer off, every source keeps its events
+  // until the writer takes them, and none is dropped while the ring has room.
+  task automatic test_events_held();
+    logic [31:0] drops_before;
+    logic [31:0] drops_after;
+    int written_before;
+    int presented_before;
+    int per_source = 12;
+    account("before events held off");
+    reg_read(REG_REC_DROP, drops_before);
+    written_before = written;
+    presented_before = presented;
+    u_mem.aw_ready_pct = 0;
+    u_mem.w_ready_pct = 0;
+    for (int k = 0; k < per_source; k++) begin
+      send_seq_event(random_event(0));
+      push_col_event(random_event(1));
+      push_rs_event(random_rs_event());
+    end
+    repeat (300) @(posedge clk);
+    check(seq_requests.size() > 0 && col_queue.size() > 0 && rs_queue.size() > 0, $sformatf(
+          "sources not held off: %0d %0d %0d events left",
+          seq_requests.size(),
+          col_queue.size(),
+          rs_queue.size()
+          ));
+    u_mem.aw_ready_pct = 80;
+    u_mem.w_ready_pct  = 80;
+    account("events held off");
+    reg_read(REG_REC_DROP, drops_after);
+    check(drops_after == drops_before, $sformatf(
+          "REC_DROP went from %0d to %0d while events were held off", drops_before, drops_after));
+    check(written - written_before == 3 * per_source && presented - presented_before == 3 * per_source,
+          $sformatf("%0d of %0d held events written", written - written_before, 3 * per_source));
+  endtask
+
   // One record at a time, each written before the next, so the sequence
   // numbers are known exactly.
   task automatic test_records_serial();
     logic [31:0] data;
     serial_mode = 1;
-    for (int k = 0; k < 24; k++) begin
-      case (k % 4)
+    for (int k = 0; k < 25; k++) begin
+      case (k % 5)
         0: push_dump(random_dump(1));
         1: send_seq_event(random_event(0));
         2: push_col_event(random_event(1));
+        3: push_rs_event(random_rs_event());
         default: push_dump(random_dump(0));
       endcase
       wait_idle();
@@ -2484,6 +2583,7 @@ module tb_host;
     for (int k = 0; k < 4; k++) begin
       send_seq_event(random_event(0));
       push_col_event(random_event(1));
+      push_rs_event(random_rs_event());
       wait_idle();
     end
     reg_read(REG_IRQ_STATUS, data);
@@ -2931,6 +3031,7 @@ module tb_host;
         push_dump(random_dump($urandom_range(3, 0) != 0));
       if ($urandom_range(999, 0) < traffic_permille / 4) send_seq_event(random_event(0));
       if ($urandom_range(999, 0) < traffic_permille / 4) push_col_event(random_event(1));
+      if ($urandom_range(999, 0) < traffic_permille / 8) push_rs_event(random_rs_event());
       if ($urandom_range(999, 0) < traffic_permille / 8 && acq_queue.size() < 8)
         acq_queue.push_back(random_acq_rec());
     end
@@ -3140,6 +3241,7 @@ module tb_host;
     reg_write(REG_IRQ_ENABLE, 32'h0);
     dump_queue.delete();
     col_queue.delete();
+    rs_queue.delete();
     clear_expected();
     host_rd = 0;
     u_mem.b_delay_max = 24;
@@ -3227,6 +3329,7 @@ module tb_host;
     // A 4 KB ring after the reset
     setup_ring(40'h00_8000_0000, 12, {60{1'b1}}, 1);
     test_records_random();
+    test_events_held();
     test_meas_turns();
     test_acq_turns();
     test_reset(1);

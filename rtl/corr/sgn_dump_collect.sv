@@ -2,21 +2,23 @@
 module sgn_dump_collect
   import sgn_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic   [NUM_ENGINES-1:0] i_dump_valid,
-    input  dump_t  [NUM_ENGINES-1:0] i_dump,
-    output logic   [NUM_ENGINES-1:0] o_dump_pop,
-    input  logic   [NUM_ENGINES-1:0] i_lost_valid,
-    input  dump_t  [NUM_ENGINES-1:0] i_lost,
-    output logic                     o_dq_valid,
-    output dump_t                    o_dq_dump,
-    input  logic                     i_dq_pop,
-    output logic                     o_event_valid,
-    output event_t                   o_event,
-    input  logic                     i_event_ready,
-    output logic                     o_lost_pulse,
-    output logic   [           31:0] o_dump_lost_count
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic   [ NUM_ENGINES-1:0] i_dump_valid,
+    input  dump_t  [ NUM_ENGINES-1:0] i_dump,
+    output logic   [ NUM_ENGINES-1:0] o_dump_pop,
+    input  logic   [ NUM_ENGINES-1:0] i_lost_valid,
+    input  dump_t  [ NUM_ENGINES-1:0] i_lost,
+    output logic                      o_dq_valid,
+    output dump_t                     o_dq_dump,
+    input  logic                      i_dq_pop,
+    output logic                      o_event_valid,
+    output event_t                    o_event,
+    input  logic                      i_event_ready,
+    output logic                      o_lost_pulse,
+    output logic   [            31:0] o_dump_lost_count,
+    output logic                      o_event_drop,
+    output logic   [EVENT_DROP_W-1:0] o_event_drop_count
 );
 
   localparam int QUEUE_AW = $clog2(DUMP_Q_DEPTH);
@@ -26,6 +28,8 @@ module sgn_dump_collect
   localparam int DUMP_W = $bits(dump_t);
   localparam int LOST_W = 32;
   localparam int LOST_NUM_W = $clog2(NUM_ENGINES + 1);
+  localparam int LOST_Q_DEPTH = 2;
+  localparam logic [EVENT_DROP_W-1:0] EVENT_DROP_MAX = '1;
 
   // ROUND ROBIN
   // Grants the first requester above the last grant, wrapping to the lowest.
@@ -242,14 +246,21 @@ module sgn_dump_collect
   assign o_dump_lost_count = lost_count_r;
 
   // LOST EVENTS
-  // One event is held per engine. A loss at an engine whose event is still
-  // held is counted and folded into that event, which keeps its first dump.
-  logic [NUM_ENGINES-1:0] held_r;
-  logic [NUM_ENGINES-1:0] held_nxt;
-  logic [NUM_ENGINES-1:0][CH_W-1:0] held_ch_r;
-  logic [NUM_ENGINES-1:0][TAG_W-1:0] held_tag_r;
-  logic [NUM_ENGINES-1:0][IDX_W-1:0] held_idx_r;
-  logic [NUM_ENGINES-1:0] held_load;
+  // Each engine's losses wait in their own two-entry queue, and one queue head
+  // a cycle moves into the output register, round robin. A loss that finds
+  // its queue full raises no event and is counted.
+  typedef struct packed {
+    logic [CH_W-1:0]  ch;
+    logic [TAG_W-1:0] tag;
+    logic [IDX_W-1:0] idx;
+  } lost_event_t;
+
+  lost_event_t [NUM_ENGINES-1:0] lost_in;
+  lost_event_t [NUM_ENGINES-1:0] lost_head;
+  logic [NUM_ENGINES-1:0] lost_empty;
+  logic [NUM_ENGINES-1:0] lost_full;
+  logic [NUM_ENGINES-1:0] lost_push;
+  logic [NUM_ENGINES-1:0] lost_overflow;
   logic [NUM_ENGINES-1:0] event_last_r;
   logic [NUM_ENGINES-1:0] event_grant;
   logic event_load;
@@ -257,11 +268,35 @@ module sgn_dump_collect
   event_t event_r;
   event_t event_nxt;
 
-  assign event_load = !event_valid_r || i_event_ready;
-  assign event_grant = event_load ? rr_grant(held_r, event_last_r) : '0;
-  assign held_load = i_lost_valid & (~held_r | event_grant);
-  assign held_nxt = (held_r & ~event_grant) | i_lost_valid;
+  assign lost_push = i_lost_valid & ~lost_full;
+  assign lost_overflow = i_lost_valid & lost_full;
 
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_lost_q
+    assign lost_in[e] = '{ch: i_lost[e].ch, tag: i_lost[e].tag, idx: i_lost[e].idx};
+
+    sgn_fifo #(
+        .DEPTH(LOST_Q_DEPTH),
+        .WIDTH($bits(lost_event_t))
+    ) u_lost_q (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_push (lost_push[e]),
+        .i_data (lost_in[e]),
+        .i_pop  (event_grant[e]),
+        .o_data (lost_head[e]),
+        .o_empty(lost_empty[e]),
+        .o_full (lost_full[e]),
+        // verilator lint_off PINCONNECTEMPTY
+        // The fill level is not needed, only the flags.
+        .o_count()
+        // verilator lint_on PINCONNECTEMPTY
+    );
+  end
+
+  assign event_load  = !event_valid_r || i_event_ready;
+  assign event_grant = event_load ? rr_grant(~lost_empty, event_last_r) : '0;
+
+  // The count already holds every loss up to the one at the head.
   always_comb begin
     event_nxt = '0;
     event_nxt.code = EV_DUMP_LOST;
@@ -269,37 +304,28 @@ module sgn_dump_collect
     event_nxt.arg = lost_count_r;
     for (int e = 0; e < NUM_ENGINES; e++) begin
       if (event_grant[e]) begin
-        event_nxt.ch  = held_ch_r[e];
-        event_nxt.tag = held_tag_r[e];
-        event_nxt.idx = held_idx_r[e];
+        event_nxt.ch  = lost_head[e].ch;
+        event_nxt.tag = lost_head[e].tag;
+        event_nxt.idx = lost_head[e].idx;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r <= '0;
-      event_last_r <= NUM_ENGINES'(1) << (NUM_ENGINES - 1);
+      event_last_r  <= NUM_ENGINES'(1) << (NUM_ENGINES - 1);
       event_valid_r <= 1'b0;
     end else begin
-      held_r <= held_nxt;
       if (event_grant != '0) begin
         event_last_r <= event_grant;
       end
       if (event_load) begin
-        event_valid_r <= (held_r != '0);
+        event_valid_r <= (event_grant != '0);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      if (held_load[e]) begin
-        held_ch_r[e]  <= i_lost[e].ch;
-        held_tag_r[e] <= i_lost[e].tag;
-        held_idx_r[e] <= i_lost[e].idx;
-      end
-    end
     if (event_load) begin
       event_r <= event_nxt;
     end
@@ -307,6 +333,34 @@ module sgn_dump_collect
 
   assign o_event_valid = event_valid_r;
   assign o_event = event_r;
+
+  // EVENT DROP COUNT
+  logic [LOST_NUM_W-1:0] overflow_num;
+  logic [EVENT_DROP_W:0] drop_sum;
+  logic [EVENT_DROP_W-1:0] event_drop_r;
+  logic event_drop_pulse_r;
+
+  always_comb begin
+    overflow_num = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      overflow_num += LOST_NUM_W'(lost_overflow[e]);
+    end
+  end
+
+  assign drop_sum = {1'b0, event_drop_r} + (EVENT_DROP_W + 1)'(overflow_num);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_drop_r <= '0;
+      event_drop_pulse_r <= 1'b0;
+    end else begin
+      event_drop_r <= drop_sum[EVENT_DROP_W] ? EVENT_DROP_MAX : drop_sum[EVENT_DROP_W-1:0];
+      event_drop_pulse_r <= |lost_overflow;
+    end
+  end
+
+  assign o_event_drop = event_drop_pulse_r;
+  assign o_event_drop_count = event_drop_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -364,6 +418,28 @@ module sgn_dump_collect
   a_event_grant_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(event_grant))
   else $error("sgn_dump_collect two lost events granted in one cycle");
+
+  a_event_grant_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (event_grant & lost_empty) == '0)
+  else $error("sgn_dump_collect lost-event queue popped while empty");
+
+  a_event_load_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_load && (lost_empty != '1) |->
+      event_grant != '0)
+  else $error("sgn_dump_collect lost event waiting while the output was free");
+
+  a_lost_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lost_push & lost_full) == '0)
+  else $error("sgn_dump_collect lost event pushed into a full queue");
+
+  a_lost_queued_or_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_lost_valid & ~lost_push & ~lost_overflow) == '0)
+  else $error("sgn_dump_collect loss neither queued nor counted");
+
+  a_event_drop_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lost_overflow != '0) |=> o_event_drop)
+  else $error("sgn_dump_collect event drop without its pulse");
 
   a_lost_count_monotonic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> lost_count_r >= $past(lost_count_r))

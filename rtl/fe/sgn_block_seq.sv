@@ -21,6 +21,7 @@ module sgn_block_seq
     output cond_smp_t                     o_smp,
     output logic                          o_event_valid,
     output event_t                        o_event,
+    input  logic                          i_event_ready,
     output logic       [       IDX_W-1:0] o_sample_idx,
     output logic                          o_gap_pulse,
     output logic                          o_time_lost_pulse,
@@ -59,10 +60,11 @@ module sgn_block_seq
   } buf_state_e;
 
   typedef struct packed {
+    logic stall;
     logic time_lost;
     logic [IDX_W-1:0] idx;
     logic [GAP_W-1:0] arg;  // full count, or the cause under time-lost
-  } mark_event_t;
+  } queue_event_t;
 
   function automatic logic [GAP_W-1:0] gap_clamp(input logic [SUM_W-1:0] value);
     return (value > SUM_W'(GAP_MAX)) ? GAP_MAX : value[GAP_W-1:0];
@@ -460,82 +462,93 @@ module sgn_block_seq
   );
 
   // EVENT QUEUE
-  // A marker event that finds the queue full is dropped and counted in
-  // event_drop_r. Pushes come at most one per cycle and only a stall event
-  // takes an output cycle from the queue, so filling it needs five stall
-  // pulses within a few cycles, which the conditioner's stall limit prevents.
-  logic                          mark_event;
-  mark_event_t                   mark_event_in;
-  mark_event_t                   mark_event_head;
-  logic                          event_empty;
-  logic                          event_full;
-  logic                          event_push;
-  logic                          event_pop;
-  logic        [EVENT_CNT_W-1:0] event_count;
-  logic        [ DROP_CNT_W-1:0] event_drop_r;
-  logic                          stall_event_r;
-  logic        [      IDX_W-1:0] stall_idx_r;
+  // Marker and stall events share the queue in order, one push a cycle. A
+  // stall that meets a marker event waits in stall_pend_r for the next cycle.
+  // An event that finds the queue full is lost and counted, and so is a
+  // second stall pulse that arrives while one is still waiting.
+  logic                           mark_event;
+  logic                           stall_event;  // stall pulse or a waiting stall
+  logic                           stall_pend_r;
+  logic                           stall_clash;  // second stall while one waits
+  logic         [      IDX_W-1:0] stall_idx_r;
+  queue_event_t                   event_in;
+  queue_event_t                   event_head;
+  logic                           event_empty;
+  logic                           event_full;
+  logic                           event_push;
+  logic                           event_pop;
+  logic         [EVENT_CNT_W-1:0] event_count;
+  logic         [            1:0] drop_num;
+  logic         [   DROP_CNT_W:0] drop_sum;
+  logic         [ DROP_CNT_W-1:0] event_drop_r;
 
-  assign mark_event = new_mark || merge;
-  assign mark_event_in.time_lost = mark_lost;
-  assign mark_event_in.idx = word_idx_r;
-  assign mark_event_in.arg = mark_lost ? GAP_W'(mark_cause) : mark_total;
-  assign event_pop = !stall_event_r && !event_empty;
-  assign event_push = mark_event && (!event_full || event_pop);
+  assign mark_event  = new_mark || merge;
+  assign stall_event = stall_r || stall_pend_r;
+  assign stall_clash = mark_event && stall_r && stall_pend_r;
 
-  sgn_fifo #(
-      .DEPTH(EVENT_DEPTH),
-      .WIDTH($bits(mark_event_t))
-  ) u_event_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (event_push),
-      .i_data (mark_event_in),
-      .i_pop  (event_pop),
-      .o_data (mark_event_head),
-      .o_empty(event_empty),
-      .o_full (event_full),
-      .o_count(event_count)
-  );
+  always_comb begin
+    event_in = '0;
+    if (mark_event) begin
+      event_in.time_lost = mark_lost;
+      event_in.idx = word_idx_r;
+      event_in.arg = mark_lost ? GAP_W'(mark_cause) : mark_total;
+    end else begin
+      event_in.stall = 1'b1;
+      event_in.idx   = stall_pend_r ? stall_idx_r : next_idx;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      event_drop_r  <= '0;
-      o_event_drop  <= 1'b0;
-      stall_event_r <= 1'b0;
-      stall_idx_r   <= '0;
+      event_drop_r <= '0;
+      o_event_drop <= 1'b0;
+      stall_pend_r <= 1'b0;
+      stall_idx_r  <= '0;
     end else begin
-      if (mark_event && !event_push && (event_drop_r != DROP_CNT_MAX)) begin
-        event_drop_r <= event_drop_r + 1'b1;
-      end
-      o_event_drop  <= mark_event && !event_push;
-      stall_event_r <= stall_r;
+      event_drop_r <= drop_sum[DROP_CNT_W] ? DROP_CNT_MAX : drop_sum[DROP_CNT_W-1:0];
+      o_event_drop <= drop_num != '0;
+      stall_pend_r <= mark_event ? stall_event : (stall_r && stall_pend_r);
       if (stall_r) begin
         stall_idx_r <= next_idx;
       end
     end
   end
 
+  assign event_push = (mark_event || stall_event) && !event_full;
+  assign event_pop  = i_event_ready && !event_empty;
+  assign drop_num   = 2'((mark_event || stall_event) && event_full) + 2'(stall_clash);
+  assign drop_sum   = {1'b0, event_drop_r} + (DROP_CNT_W + 1)'(drop_num);
+
+  sgn_fifo #(
+      .DEPTH(EVENT_DEPTH),
+      .WIDTH($bits(queue_event_t))
+  ) u_event_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (event_push),
+      .i_data (event_in),
+      .i_pop  (event_pop),
+      .o_data (event_head),
+      .o_empty(event_empty),
+      .o_full (event_full),
+      .o_count(event_count)
+  );
+
   assign o_event_drop_count = event_drop_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_event_valid <= 1'b0;
-      o_event       <= '0;
+  // The queue head is the output, so an event is held until it is taken.
+  always_comb begin
+    o_event = '0;
+    if (event_head.stall) begin
+      o_event.code = EV_STALL;
     end else begin
-      o_event_valid <= stall_event_r || !event_empty;
-      if (stall_event_r) begin
-        o_event      <= '0;
-        o_event.code <= EV_STALL;
-        o_event.idx  <= stall_idx_r;
-      end else if (!event_empty) begin
-        o_event      <= '0;
-        o_event.code <= mark_event_head.time_lost ? EV_TIME_LOST : EV_GAP;
-        o_event.idx  <= mark_event_head.idx;
-        o_event.arg  <= 32'(mark_event_head.arg);
-      end
+      o_event.code = event_head.time_lost ? EV_TIME_LOST : EV_GAP;
     end
+    o_event.idx = event_head.idx;
+    o_event.arg = 32'(event_head.arg);
   end
+
+  assign o_event_valid = !event_empty;
 
   // STATISTICS
   logic             stat_mark_r;
@@ -670,8 +683,25 @@ module sgn_block_seq
   // Event queue
   a_event_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(event_count) <= EVENT_DEPTH);
+  a_event_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_event_valid && !i_event_ready |=> o_event_valid && $stable(
+      o_event
+  ));
+  a_event_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_push |-> !event_full);
+  a_event_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_pop |-> !event_empty);
+  a_event_loss_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (mark_event || stall_event) && !event_push |-> drop_num != '0);
+  a_stall_after_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mark_event && stall_event |=> stall_pend_r);
   c_event_drop :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) mark_event && !event_push);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (mark_event || stall_event) && event_full);
+  c_stall_waits :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) stall_pend_r);
 `endif
 
 endmodule

@@ -24,6 +24,7 @@ module sgn_rec_writer
     // EVENTS
     input  logic   i_seq_ev_valid,
     input  event_t i_seq_ev,
+    output logic   o_seq_ev_ready,
     input  logic   i_col_ev_valid,
     input  event_t i_col_ev,
     output logic   o_col_ev_ready,
@@ -109,19 +110,16 @@ module sgn_rec_writer
   logic seq_ev_pop;
   logic seq_ev_empty;
   logic seq_ev_full;
-  logic seq_ev_ovf;
   event_t seq_ev_head;
   logic col_ev_push;
   logic col_ev_pop;
   logic col_ev_empty;
   logic col_ev_full;
-  logic col_ev_ovf;
   event_t col_ev_head;
   logic rs_ev_push;
   logic rs_ev_pop;
   logic rs_ev_empty;
   logic rs_ev_full;
-  logic rs_ev_ovf;
   event_t rs_ev_head;
   logic ev_none;
 
@@ -171,9 +169,8 @@ module sgn_rec_writer
   logic free_stale_r;
   logic [15:0] seq_r;
   logic [DROP_CNT_W-1:0] drop_cnt_r;
-  logic [2:0] seq_inc;
-  logic [2:0] drop_inc;
-  logic [2:0] drop_inc_r;
+  logic [1:0] drop_inc;
+  logic [1:0] drop_inc_r;
   logic [DROP_CNT_W:0] drop_sum;
   logic idle;
 
@@ -225,16 +222,14 @@ module sgn_rec_writer
   logic commit;
 
   // EVENT INPUT
-  // Events are never back-pressured. An event that meets a full FIFO is lost
-  // and counted as a dropped record, even if the head leaves in that cycle.
-  assign seq_ev_push = i_seq_ev_valid && i_cfg.event_en && !seq_ev_full;
-  assign seq_ev_ovf = i_seq_ev_valid && i_cfg.event_en && seq_ev_full;
-  assign col_ev_push = i_col_ev_valid && i_cfg.event_en && !col_ev_full;
-  assign col_ev_ovf = i_col_ev_valid && i_cfg.event_en && col_ev_full;
-  assign o_col_ev_ready = run_r;
-  assign rs_ev_push = i_rs_ev_valid && i_cfg.event_en && !rs_ev_full;
-  assign rs_ev_ovf = i_rs_ev_valid && i_cfg.event_en && rs_ev_full;
-  assign o_rs_ev_ready = run_r;
+  // Every source holds its event until it is taken. While EVENT_EN is clear
+  // an event is taken and discarded, since it is no record.
+  assign o_seq_ev_ready = run_r && (!i_cfg.event_en || !seq_ev_full);
+  assign o_col_ev_ready = run_r && (!i_cfg.event_en || !col_ev_full);
+  assign o_rs_ev_ready = run_r && (!i_cfg.event_en || !rs_ev_full);
+  assign seq_ev_push = i_seq_ev_valid && o_seq_ev_ready && i_cfg.event_en;
+  assign col_ev_push = i_col_ev_valid && o_col_ev_ready && i_cfg.event_en;
+  assign rs_ev_push = i_rs_ev_valid && o_rs_ev_ready && i_cfg.event_en;
 
   sgn_fifo #(
       .DEPTH(EV_FIFO_DEPTH),
@@ -314,9 +309,9 @@ module sgn_rec_writer
   end
 
   // SOURCE SELECT
-  // Events go first because their FIFOs overflow. Dumps, measurement and
-  // acquisition records take turns in that order, so no source can hold
-  // another off. Reset leaves the turn with the dumps.
+  // Events go first, since their sources hold them in short queues. Dumps,
+  // measurement and acquisition records take turns in that order, so no
+  // source can hold another off. Reset leaves the turn with the dumps.
   assign sel_seq = !seq_ev_empty;
   assign sel_col = seq_ev_empty && !col_ev_empty;
   assign sel_rs  = seq_ev_empty && col_ev_empty && !rs_ev_empty;
@@ -533,8 +528,7 @@ module sgn_rec_writer
 
   // SEQUENCE AND DROP COUNTS
   // Records lost behind an error response are counted as they are flushed.
-  assign seq_inc  = 3'(accept || drop) + 3'(seq_ev_ovf) + 3'(col_ev_ovf) + 3'(rs_ev_ovf);
-  assign drop_inc = 3'(drop) + 3'(seq_ev_ovf) + 3'(col_ev_ovf) + 3'(rs_ev_ovf) + 3'(cm_flush);
+  assign drop_inc = 2'(drop) + 2'(cm_flush);
   assign drop_sum = {1'b0, drop_cnt_r} + (DROP_CNT_W + 1)'(drop_inc_r);
 
   always_ff @(posedge i_clk) begin
@@ -543,7 +537,7 @@ module sgn_rec_writer
       drop_inc_r <= '0;
       drop_cnt_r <= '0;
     end else begin
-      seq_r <= seq_r + 16'(seq_inc);
+      seq_r <= seq_r + 16'(accept || drop);
       drop_inc_r <= drop_inc;
       drop_cnt_r <= drop_sum[DROP_CNT_W] ? '1 : drop_sum[DROP_CNT_W-1:0];
     end
@@ -772,11 +766,27 @@ module sgn_rec_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) is_event |-> $onehot(
       {sel_seq, sel_col, sel_rs}
   ));
-  a_rs_ev_taken :
+  a_seq_ev_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rs_ev_valid && i_cfg.event_en && o_rs_ev_ready |-> rs_ev_push || rs_ev_ovf);
-  a_rs_ev_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rs_ev_pop |-> !rs_ev_empty);
+      i_seq_ev_valid && !o_seq_ev_ready |=> i_seq_ev_valid && $stable(
+      i_seq_ev
+  ));
+  a_col_ev_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_col_ev_valid && !o_col_ev_ready |=> i_col_ev_valid && $stable(
+      i_col_ev
+  ));
+  a_rs_ev_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rs_ev_valid && !o_rs_ev_ready |=> i_rs_ev_valid && $stable(
+      i_rs_ev
+  ));
+  a_ev_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(seq_ev_push && seq_ev_full) && !(col_ev_push && col_ev_full) && !(rs_ev_push && rs_ev_full));
+  a_ev_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(seq_ev_pop && seq_ev_empty) && !(col_ev_pop && col_ev_empty) && !(rs_ev_pop && rs_ev_empty));
 `endif
 
 endmodule

@@ -547,6 +547,11 @@ package sgn_regs_pkg;
   localparam int STATUS_STALLED = 1;
   localparam int STATUS_EVENT_DROP = 2;
 
+  // EVENT_DROP FIELDS
+  // Both counts are EVENT_DROP_W wide.
+  localparam int EVENT_DROP_SEQ_LSB = 0;
+  localparam int EVENT_DROP_DUMP_LSB = 8;
+
   // COMMAND WORDS
   localparam int CMD_OP_LSB = 8;
   localparam int MEAS_CMD_LOAD = 0;

@@ -25,6 +25,8 @@ module sgn_regs_status
     input logic         [            31:0] i_dump_lost,
     input logic                            i_event_drop,
     input logic         [EVENT_DROP_W-1:0] i_event_drop_count,
+    input logic                            i_dump_event_drop,
+    input logic         [EVENT_DROP_W-1:0] i_dump_event_drop_count,
     input agc_stats_t                      i_agc,
     input logic         [            31:0] i_agc_seq,
     input dma_status_t                     i_dma_status,
@@ -87,7 +89,7 @@ module sgn_regs_status
     if (i_wr_valid && i_wr_addr == ADDR_STATUS && clear_bits[STATUS_EVENT_DROP]) begin
       event_drop_nxt = 1'b0;
     end
-    event_drop_nxt |= i_event_drop;
+    event_drop_nxt |= i_event_drop || i_dump_event_drop;
 
     acq_full_nxt = acq_full_r;
     if (i_wr_valid && i_wr_addr == ADDR_ACQ_STATUS && clear_bits[ACQ_STATUS_FULL]) begin
@@ -165,7 +167,10 @@ module sgn_regs_status
       ADDR_GAP_COUNT: rd_value = i_gap_count;
       ADDR_GAP_SAMPLES: rd_value = i_gap_samples;
       ADDR_DUMP_LOST: rd_value = i_dump_lost;
-      ADDR_EVENT_DROP: rd_value = AXIL_DW'(i_event_drop_count);
+      ADDR_EVENT_DROP: begin
+        rd_value[EVENT_DROP_SEQ_LSB+:EVENT_DROP_W]  = i_event_drop_count;
+        rd_value[EVENT_DROP_DUMP_LSB+:EVENT_DROP_W] = i_dump_event_drop_count;
+      end
       ADDR_IRQ_STATUS: rd_value = AXIL_DW'(irq_status_r);
       ADDR_IRQ_ENABLE: rd_value = AXIL_DW'(irq_enable_r);
       ADDR_AGC_SEQ: rd_value = i_agc_seq;
@@ -226,7 +231,8 @@ module sgn_regs_status
   a_irq_follows_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
   a_event_drop_sticky :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event_drop |=> event_drop_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_event_drop || i_dump_event_drop |=> event_drop_r);
   a_acq_full_sticky :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_irq_set[IRQ_ACQ_FULL] |=> acq_full_r);
 `endif
