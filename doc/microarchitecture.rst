@@ -105,8 +105,9 @@ engines.
        ``o_ra_start``
    * - ``o_smp_valid``, ``o_smp_slot``, ``o_smp_off``, ``o_smp``
      - one ``cond_smp_t`` per cycle while a slot is processed
-   * - ``o_event_valid``, ``o_event``
-     - ``event_t`` for gaps, time-lost and stalls (one cycle each)
+   * - ``o_event_valid``, ``o_event``, ``i_event_ready``
+     - ``event_t`` for gaps, time-lost and stalls, the head of the
+       four-entry event queue, held until taken
    * - ``o_sample_idx``
      - index of the next sample to be written
    * - ``o_gap_pulse``, ``o_time_lost_pulse``, ``o_stall_pulse``
@@ -450,13 +451,16 @@ Dump collector and record writer
 
 ``sgn_dump_collect`` pops the engine FIFOs round robin, one dump per cycle,
 into the 64-entry dump queue and turns lost-dump pulses into ``EV_DUMP_LOST``
-events, keeping ``DUMP_LOST``. It presents ``o_dq_valid``, ``o_dq_dump`` and
+events, keeping ``DUMP_LOST``. Each engine's losses wait in a two-entry queue,
+and one queue head a cycle moves into the event output, round robin. A loss
+that finds its queue full is counted for ``EVENT_DROP`` bits 15:8. It presents ``o_dq_valid``, ``o_dq_dump`` and
 takes ``i_dq_pop``, and presents ``o_event_valid``, ``o_event`` with
 ``i_event_ready``.
 
 ``sgn_rec_writer`` takes dumps from the loop processor, measurement records
-from the measurement latch, events from the block sequencer and the collector
-through small FIFOs of its own, ``dma_cfg_t`` and the ring pointers, and
+from the measurement latch, events from the block sequencer, the collector and
+the recovery sequencer through four-entry FIFOs of its own, each with a ready
+back to its source, ``dma_cfg_t`` and the ring pointers, and
 drives the AXI4 master. It reports ``dma_status_t`` and the ``REC``,
 ``DMA_ERR`` and ``REC_DROP`` interrupt pulses.
 
@@ -469,8 +473,8 @@ drives the AXI4 master. It reports ``dma_status_t`` and the ``REC``,
      - dumps passed on by the loop processor (``dump_t``)
    * - ``i_meas_valid``, ``i_meas_rec``, ``o_meas_pop``
      - one measurement record (``meas_rec_t``), held until popped
-   * - ``i_seq_ev_valid``, ``i_seq_ev``
-     - sequencer events, never back-pressured
+   * - ``i_seq_ev_valid``, ``i_seq_ev``, ``o_seq_ev_ready``
+     - block sequencer events
    * - ``i_col_ev_valid``, ``i_col_ev``, ``o_col_ev_ready``
      - collector events
    * - ``i_rs_ev_valid``, ``i_rs_ev``, ``o_rs_ev_ready``
@@ -483,8 +487,8 @@ drives the AXI4 master. It reports ``dma_status_t`` and the ``REC``,
    * - ``o_m_*``, ``i_m_*``
      - AXI4 write master (no read channels)
 
-The writer judges one record at a time. Events come first, since their FIFOs
-overflow, and dumps and measurement records take turns, so neither source
+The writer judges one record at a time. Events come first, since their
+sources hold them in short queues, and dumps and measurement records take turns, so neither source
 can hold the other off. A measurement record arrives fully formatted except
 for its sequence number, and its length (one or two units) comes from its
 header. It is accepted, or dropped and counted in ``REC_DROP``, under the

@@ -18,7 +18,7 @@ package sgn_pkg;
   localparam int IDX_W = 48;
   localparam int DROP_W = 8;
   localparam int GAP_W = 16;  // full-width gap count inside the block sequencer
-  localparam int EVENT_DROP_W = 8;  // saturating count of dropped sequencer events
+  localparam int EVENT_DROP_W = 8;  // saturating count of each kind of lost event
   localparam int CDC_DEPTH = 16;
   localparam int CDC_AW = 4;
   localparam int DC_FRAC_W = 16;
