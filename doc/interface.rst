@@ -233,7 +233,7 @@ is sticky.
 sequencer's four-entry event queue until the record writer takes them. An
 event that finds the queue full is lost and counted in ``EVENT_DROP`` bits
 7:0, and ``STATUS.EVENT_DROP`` is set. A stall pulse that meets a gap event in
-the same cycle is queued one cycle after it.
+the same cycle is queued after it, in the first cycle without a gap event.
 
 A word that arrives in the same cycle as the stall pulse is counted before the
 stall, so the ``EV_STALL`` index follows it.
