@@ -422,6 +422,73 @@ The default top-level suite (the 16 targets before ``agc`` was added,
 minutes 19 seconds in two runs on the shared machine. Each simulation took 36 s to 67 s, and the checker 8 s to
 160 s (``gaps``).
 
+Event path at the top level
+---------------------------
+
+These tests hold the event records to the counts the host can read. They run
+without the model checker, and the testbench makes every check. Each reads the
+ring itself and keeps every event record, the first sequence number and the
+count of missing ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - stimulus and checks
+     - target
+   * - ev_seq_hold
+     - No channels, ``EVENT_EN`` and ``ENABLE`` set, a 64 KB ring drained
+       about every 1,000 cycles. The memory holds ``awready`` and ``wready``
+       low for about 32,400 cycles, and meanwhile the sample clock stops 16
+       times for 400 cycles, 2,000 cycles apart (``STALL_LIMIT`` 64).
+       ``GAP_COUNT`` rises by 16 and no burst is accepted during the hold.
+       ``REC_DROP`` is 0, the first sequence number is 0 and none is missing.
+       Records written plus ``EVENT_DROP`` 7:0 equal the 32 events raised,
+       ``EVENT_DROP`` 7:0 is between 1 and 28, bits 15:8 are 0, and
+       ``STATUS.EVENT_DROP`` is set and clears by W1C. The records are the
+       oldest events in order, each ``EV_STALL`` or ``EV_TIME_LOST`` (cause
+       3) of its stop with its index inside that stop's window.
+     - ``test-top_ev_seq_hold``
+   * - ev_dump_lost
+     - 60 channels with 64-chip LFSR codes at 1/8 chip per sample
+       (512-sample epochs). Even slots start at the last sample of a block,
+       odd slots at the first sample of the next. ``CORR_EN`` is 0, the
+       memory answers at once and a 1 MB ring is drained about every 1,000
+       cycles. The loop processor cannot keep up, so engine FIFOs overflow
+       during 80,000 cycles. ``EV_DUMP_LOST`` records equal ``DUMP_LOST``,
+       ``EVENT_DROP`` and ``REC_DROP`` are 0, and no sequence number is
+       missing. Each event has a channel below 60 and an index on its
+       channel's dump grid, no dump is reported twice, and the argument never
+       decreases, is at least the number of events so far and ends at
+       ``DUMP_LOST``.
+     - ``test-top_ev_dump_lost``
+   * - ev_dump_pair
+     - As ev_dump_lost, but odd slots start at the first sample of the block
+       whose last sample the even slots start on, so two slots of each engine
+       lose a dump in consecutive cycles. Same checks.
+     - ``test-top_ev_dump_pair``
+   * - ev_recovery
+     - Eight L5/E5a channels without a partner track 300 to 328-chip LFSR
+       codes at 60 dB-Hz with code lock, ``rec_en``, ``REC_CTRL.ENABLE``,
+       ``EVENT_EN`` and ``LOCK_STALL`` of 1,000, and a 256 KB ring that is
+       not drained. The sample clock then stops for 2,500 processing cycles.
+       The memory answers each burst within 2 cycles. Code lock in PLL mode
+       on every channel before the stop and 300 us later, the stall clears
+       the lock flags, and every channel is stopped under its next tag. The
+       ring holds one ``EV_LOSS`` (cause 2) then one ``EV_DROP`` (cause 1)
+       under its tag for every channel, one ``EV_STALL`` and one
+       ``EV_TIME_LOST`` (cause 3), and nothing else. ``REC_DROP``,
+       ``REC_EVENT_DROP``, ``EVENT_DROP`` and ``LOCK_DROP`` are 0, and no
+       sequence number is missing.
+     - ``test-top_ev_recovery``
+   * - ev_recovery_slow
+     - As ev_recovery with a random response delay of 0 to 20 cycles.
+     - ``test-top_ev_recovery_slow``
+
+Not checked here: the channels of ev_recovery never reach phase lock, because
+the 1 ms loop profile is too weak for 30 us epochs, and the header tag of
+``EV_DUMP_LOST`` is not compared.
+
 Closed loop at the top level
 ----------------------------
 

@@ -97,3 +97,39 @@ test-top_meas_smoke: $(TOP_BIN)
 	rm -rf $(TOP_BUILD)/meas_smoke
 	mkdir -p $(TOP_BUILD)/meas_smoke
 	$(TOP_BIN) $(VL_RUN_FLAGS) +test=meas_smoke +out=$(TOP_BUILD)/meas_smoke +run_us=5000 2>&1 | tee $(TOP_BUILD)/meas_smoke/sim.log
+
+# A lock stall of eight channels without a recovery path raises sixteen
+# sequencer events at once. The testbench checks every event and sequence
+# number in the ring itself, so these runs go without the model checker.
+TESTS += top_ev_recovery
+test-top_ev_recovery: $(TOP_BIN)
+	rm -rf $(TOP_BUILD)/ev_recovery
+	mkdir -p $(TOP_BUILD)/ev_recovery
+	$(TOP_BIN) $(VL_RUN_FLAGS) +test=ev_recovery +out=$(TOP_BUILD)/ev_recovery +run_us=1500 2>&1 | tee $(TOP_BUILD)/ev_recovery/sim.log
+
+TESTS += top_ev_recovery_slow
+test-top_ev_recovery_slow: $(TOP_BIN)
+	rm -rf $(TOP_BUILD)/ev_recovery_slow
+	mkdir -p $(TOP_BUILD)/ev_recovery_slow
+	$(TOP_BIN) $(VL_RUN_FLAGS) +test=ev_recovery_slow +out=$(TOP_BUILD)/ev_recovery_slow +run_us=1500 2>&1 | tee $(TOP_BUILD)/ev_recovery_slow/sim.log
+
+# Event path under a held writer and under lost dumps. The testbench checks
+# every event record, sequence number and counter of the ring itself, so
+# these runs go without the model checker.
+TESTS += top_ev_seq_hold
+test-top_ev_seq_hold: $(TOP_BIN)
+	rm -rf $(TOP_BUILD)/ev_seq_hold
+	mkdir -p $(TOP_BUILD)/ev_seq_hold
+	$(TOP_BIN) $(VL_RUN_FLAGS) +test=ev_seq_hold +out=$(TOP_BUILD)/ev_seq_hold +run_us=400 2>&1 | tee $(TOP_BUILD)/ev_seq_hold/sim.log
+
+TESTS += top_ev_dump_lost
+test-top_ev_dump_lost: $(TOP_BIN)
+	rm -rf $(TOP_BUILD)/ev_dump_lost
+	mkdir -p $(TOP_BUILD)/ev_dump_lost
+	$(TOP_BIN) $(VL_RUN_FLAGS) +test=ev_dump_lost +out=$(TOP_BUILD)/ev_dump_lost +run_us=800 2>&1 | tee $(TOP_BUILD)/ev_dump_lost/sim.log
+
+TESTS += top_ev_dump_pair
+test-top_ev_dump_pair: $(TOP_BIN)
+	rm -rf $(TOP_BUILD)/ev_dump_pair
+	mkdir -p $(TOP_BUILD)/ev_dump_pair
+	$(TOP_BIN) $(VL_RUN_FLAGS) +test=ev_dump_pair +out=$(TOP_BUILD)/ev_dump_pair +run_us=800 2>&1 | tee $(TOP_BUILD)/ev_dump_pair/sim.log
