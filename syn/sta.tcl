@@ -16,10 +16,53 @@ report_checks -path_delay max -to [get_pins -hierarchical */addr_in*] -group_pat
 report_checks -path_delay max -from [get_pins -hierarchical */rd_out*] -group_path_count 1 \
   -fields {fanout} -digits 1
 
+# CLOCK DOMAIN CROSSING
+# Every path between the clocks must fall under the max delay of the
+# constraints and end at the first stage of a FIFO synchronizer or at the
+# conditioner's input flops.
+set crossing_ends {
+  {u_cdc_fifo.u_*sync.sync_r\[0\]*/D}
+  {u_sample_cond.in_smp_r\[*\]*/D}
+  {u_sample_cond.in_tag_r\[*\]*/D}
+}
+foreach {from to} {fe_clk clk clk fe_clk} {
+  report_checks -path_delay max -from [get_clocks $from] -to [get_clocks $to] -group_path_count 1 \
+    -fields {fanout} -digits 1
+  # A search frees the paths of the one before, so only the count is kept.
+  set bounded [llength [find_timing_paths -path_delay max -from [get_clocks $from] \
+    -to [get_clocks $to] -group_path_count 1000 -endpoint_path_count 1 -unique_paths_to_endpoint \
+    -path_group [list "path delay"]]]
+  set paths [find_timing_paths -path_delay max -from [get_clocks $from] -to [get_clocks $to] \
+    -group_path_count 1000 -endpoint_path_count 1 -unique_paths_to_endpoint]
+  set worst ""
+  set stray 0
+  foreach path $paths {
+    set pin [get_full_name [get_property $path endpoint]]
+    set slack [get_property $path slack]
+    set known 0
+    foreach pattern $crossing_ends {
+      if { [string match $pattern $pin] } {
+        set known 1
+      }
+    }
+    if { !$known } {
+      puts "crossing endpoint outside the FIFO $from $to $pin"
+      incr stray
+    }
+    if { $worst == "" || $slack < $worst } {
+      set worst $slack
+    }
+  }
+  puts [format "crossing %s %s paths %d bounded %d stray %d worst %s" $from $to [llength $paths] \
+    $bounded $stray [expr { $worst == "" ? "none" : [format %.1f $worst] }]]
+}
+
 # SUMMARY
-# One line per clock with the worst setup slack of the paths it captures.
+# One line per clock with the worst setup slack of the paths it captures
+# within its own domain.
 foreach clock {clk fe_clk} {
-  set paths [find_timing_paths -path_delay max -to [get_clocks $clock] -group_path_count 1]
+  set paths [find_timing_paths -path_delay max -to [get_clocks $clock] -path_group $clock \
+    -group_path_count 1]
   if { [llength $paths] == 0 } {
     puts "worst setup slack $clock none"
   } else {

@@ -38,7 +38,29 @@ if ! [[ $proc =~ $number && $sample =~ $number && $flops =~ $number ]]; then
 fi
 echo "timing (synth, WC, ideal clocks): worst setup slack ${proc} ps at 368.28 MHz (clk)," \
   "${sample} ps at 61.38 MHz (fe_clk), ${flops} ps into flip-flops"
-awk -v proc="$proc" -v sample="$sample" 'BEGIN { exit !(proc >= 0 && sample >= 0) }' || {
+
+# Both directions of the crossing must have paths, every one of them under
+# the max delay and into the FIFO synchronizers or the conditioner.
+crossing=()
+for direction in "fe_clk clk" "clk fe_clk"; do
+  read -r paths bounded stray worst < <(sed -n "s/^crossing $direction paths \([0-9]*\) bounded \([0-9]*\) stray \([0-9]*\) worst \(.*\)$/\1 \2 \3 \4/p" "$log") || true
+  if [ -z "${paths:-}" ] || [ "$paths" = 0 ] || ! [[ $worst =~ $number ]]; then
+    echo "timing: no timed crossing path from ${direction% *} to ${direction#* }, see $log"
+    exit 1
+  fi
+  if [ "$bounded" != "$paths" ] || [ "$stray" != 0 ]; then
+    echo "timing: $((paths - bounded)) crossing paths from ${direction% *} to ${direction#* } outside" \
+      "the max delay and $stray ending outside the FIFO, see $log"
+    exit 1
+  fi
+  crossing+=("$worst" "$paths")
+  unset paths bounded stray worst
+done
+echo "timing (synth, WC, ideal clocks): clock crossing under the 2715 ps max delay, worst slack" \
+  "${crossing[0]} ps over ${crossing[1]} endpoints from fe_clk to clk and ${crossing[2]} ps over" \
+  "${crossing[3]} endpoints from clk to fe_clk"
+awk -v proc="$proc" -v sample="$sample" -v forward="${crossing[0]}" -v backward="${crossing[2]}" \
+  'BEGIN { exit !(proc >= 0 && sample >= 0 && forward >= 0 && backward >= 0) }' || {
   echo "timing: negative slack"
   exit 1
 }
