@@ -57,7 +57,19 @@ elab:
 # test leaves a log and an exit code in $(BUILD)/results. A test counts as
 # passed only if it exits 0 and prints "N passed, 0 failed" with N above zero
 # and no such line with failures.
-KNOWN_TESTS = $(shell grep -o '``test-[A-Za-z0-9_.-]*``' $(KNOWN_ISSUES) | tr -d '`' | sort -u)
+#
+# The tests excused as known issues are those named in the make target column
+# (the third field of each row) of the known-issues table. A row without
+# exactly three fields stops make test, because its target column is unknown.
+KNOWN_TABLE_AWK := function check() { if (n && n != 3) print "line:" row; n = 0 }; \
+	/^\.\. list-table::/ { check(); t = 1; next }; t && /^[^ ]/ { check(); t = 0 }; \
+	t && /^ *\* -( |$$)/ { check(); n = 1; row = NR; f = substr($$0, 1, index($$0, "*") - 1) "  -"; next }; \
+	t && n && (index($$0, f " ") == 1 || $$0 == f) { n++ }; \
+	t && n == 3 { s = $$0; while (match(s, /``(make )?test-[A-Za-z0-9_.-]+``/)) { \
+	  x = substr(s, RSTART, RLENGTH); gsub(/`|make /, "", x); print x; s = substr(s, RSTART + RLENGTH) } }; \
+	END { check() }
+KNOWN_TESTS = $(foreach item,$(shell awk '$(KNOWN_TABLE_AWK)' $(KNOWN_ISSUES) | sort -u), \
+	$(if $(filter test-%,$(item)),$(item),$(error $(KNOWN_ISSUES) $(item): row without three fields)))
 
 $(addprefix result-,$(TESTS)): result-%:
 	@rc=0; $(MAKE) --no-print-directory test-$* > $(BUILD)/results/$*.log 2>&1 || rc=$$?; \
