@@ -90,46 +90,27 @@ test-top_slow_clock_10ppm: $(TOP_BIN)
 	$(TOP_BIN) $(VL_RUN_FLAGS) +test=slow_clock +out=$(TOP_BUILD)/slow_clock_10ppm +run_us=160000 +slow_ppm=10 2>&1 | tee $(TOP_BUILD)/slow_clock_10ppm/sim.log
 	$(PYTHON) dv/top/check_top.py $(TOP_BUILD)/slow_clock_10ppm
 
-# The measurement smoke test checks its records in the testbench, from the
-# indices it programmed, so it runs without the model checker.
-TESTS += top_meas_smoke
-test-top_meas_smoke: $(TOP_BIN)
-	rm -rf $(TOP_BUILD)/meas_smoke
-	mkdir -p $(TOP_BUILD)/meas_smoke
-	$(TOP_BIN) $(VL_RUN_FLAGS) +test=meas_smoke +out=$(TOP_BUILD)/meas_smoke +run_us=5000 2>&1 | tee $(TOP_BUILD)/meas_smoke/sim.log
+# top_self,NAME,PLUSARGS: a top-level run whose testbench makes every check
+# itself, so it runs without the model checker
+define top_self
+TESTS += top_$(1)
+test-top_$(1): $(TOP_BIN)
+	rm -rf $(TOP_BUILD)/$(1)
+	mkdir -p $(TOP_BUILD)/$(1)
+	$(TOP_BIN) $(VL_RUN_FLAGS) +test=$(1) +out=$(TOP_BUILD)/$(1) $(2) 2>&1 | tee $(TOP_BUILD)/$(1)/sim.log
+endef
+
+# The measurement smoke test checks its records from the indices it
+# programmed.
+$(eval $(call top_self,meas_smoke,+run_us=5000))
 
 # A lock stall of eight channels without a recovery path raises sixteen
-# sequencer events at once. The testbench checks every event and sequence
-# number in the ring itself, so these runs go without the model checker.
-TESTS += top_ev_recovery
-test-top_ev_recovery: $(TOP_BIN)
-	rm -rf $(TOP_BUILD)/ev_recovery
-	mkdir -p $(TOP_BUILD)/ev_recovery
-	$(TOP_BIN) $(VL_RUN_FLAGS) +test=ev_recovery +out=$(TOP_BUILD)/ev_recovery +run_us=1500 2>&1 | tee $(TOP_BUILD)/ev_recovery/sim.log
+# sequencer events at once.
+$(eval $(call top_self,ev_recovery,+run_us=1500))
+$(eval $(call top_self,ev_recovery_slow,+run_us=1500))
 
-TESTS += top_ev_recovery_slow
-test-top_ev_recovery_slow: $(TOP_BIN)
-	rm -rf $(TOP_BUILD)/ev_recovery_slow
-	mkdir -p $(TOP_BUILD)/ev_recovery_slow
-	$(TOP_BIN) $(VL_RUN_FLAGS) +test=ev_recovery_slow +out=$(TOP_BUILD)/ev_recovery_slow +run_us=1500 2>&1 | tee $(TOP_BUILD)/ev_recovery_slow/sim.log
-
-# Event path under a held writer and under lost dumps. The testbench checks
-# every event record, sequence number and counter of the ring itself, so
-# these runs go without the model checker.
-TESTS += top_ev_seq_hold
-test-top_ev_seq_hold: $(TOP_BIN)
-	rm -rf $(TOP_BUILD)/ev_seq_hold
-	mkdir -p $(TOP_BUILD)/ev_seq_hold
-	$(TOP_BIN) $(VL_RUN_FLAGS) +test=ev_seq_hold +out=$(TOP_BUILD)/ev_seq_hold +run_us=400 2>&1 | tee $(TOP_BUILD)/ev_seq_hold/sim.log
-
-TESTS += top_ev_dump_lost
-test-top_ev_dump_lost: $(TOP_BIN)
-	rm -rf $(TOP_BUILD)/ev_dump_lost
-	mkdir -p $(TOP_BUILD)/ev_dump_lost
-	$(TOP_BIN) $(VL_RUN_FLAGS) +test=ev_dump_lost +out=$(TOP_BUILD)/ev_dump_lost +run_us=800 2>&1 | tee $(TOP_BUILD)/ev_dump_lost/sim.log
-
-TESTS += top_ev_dump_pair
-test-top_ev_dump_pair: $(TOP_BIN)
-	rm -rf $(TOP_BUILD)/ev_dump_pair
-	mkdir -p $(TOP_BUILD)/ev_dump_pair
-	$(TOP_BIN) $(VL_RUN_FLAGS) +test=ev_dump_pair +out=$(TOP_BUILD)/ev_dump_pair +run_us=800 2>&1 | tee $(TOP_BUILD)/ev_dump_pair/sim.log
+# Event path under a held writer and under lost dumps. The testbench reads
+# the ring and checks every event record, sequence number and counter.
+$(eval $(call top_self,ev_seq_hold,+run_us=400))
+$(eval $(call top_self,ev_dump_lost,+run_us=800))
+$(eval $(call top_self,ev_dump_pair,+run_us=800))
