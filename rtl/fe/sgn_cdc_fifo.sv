@@ -57,6 +57,7 @@ module sgn_cdc_fifo
   // READ SIDE
   rd_state_e rd_state_r;
   rd_state_e rd_state_nxt;
+  rd_state_e rd_reset_state;
   logic rd_req_r;
   logic rd_ack;
   logic rd_wr_reset;
@@ -69,11 +70,15 @@ module sgn_cdc_fifo
   logic [PW-1:0] rd_wr_gray;
 
   // HANDSHAKE SYNCHRONIZERS
-  // These are never reset. A reset must not fake a phase of the other side,
-  // and the flops flush within the two-cycle minimum reset.
-  sgn_sync u_req_sync (
+  // The acknowledge copy is never reset, because the read reset takes its next
+  // state from it and a cleared copy would hide a stale acknowledge. The write
+  // reset clears the request copy, which the write side ignores until its own
+  // reset request is served, and the read reset sets the copy of that request.
+  sgn_sync #(
+      .RESET_VALUE(1'b0)
+  ) u_req_sync (
       .i_clk  (i_wr_clk),
-      .i_rst_n(1'b1),
+      .i_rst_n(i_wr_rst_n),
       .i_d    (rd_req_r),
       .o_q    (wr_flush)
   );
@@ -85,9 +90,11 @@ module sgn_cdc_fifo
       .o_q    (rd_ack)
   );
 
-  sgn_sync u_wr_reset_sync (
+  sgn_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_wr_reset_sync (
       .i_clk  (i_rd_clk),
-      .i_rst_n(1'b1),
+      .i_rst_n(i_rd_rst_n),
       .i_d    (wr_reset_req_r),
       .o_q    (rd_wr_reset)
   );
@@ -139,36 +146,41 @@ module sgn_cdc_fifo
   end
 
   // READ HANDSHAKE
-  // The reset pin is an input of the handshake rather than a plain clear.
-  // A reset in mid-release waits for the old acknowledge to drop before it
-  // requests again, so a stale acknowledge is never taken for a new one.
+  // The read reset never drops a request before its acknowledge, and it raises
+  // one only once the old acknowledge has dropped, so a stale acknowledge is
+  // never taken for a new one. Its next state depends on the acknowledge and
+  // the request flop alone, so it is defined from an unknown state.
+  assign rd_reset_state = (rd_ack && !rd_req_r) ? RD_DRAIN : RD_REQ;
+
   always_comb begin
     rd_state_nxt = rd_state_r;
-    case (rd_state_r)
-      RD_RUN: begin
-        if (!i_rd_rst_n || rd_wr_reset) begin
-          rd_state_nxt = RD_REQ;
+    if (!i_rd_rst_n) begin
+      rd_state_nxt = rd_reset_state;
+    end else begin
+      case (rd_state_r)
+        RD_RUN: begin
+          if (rd_wr_reset) begin
+            rd_state_nxt = RD_REQ;
+          end
         end
-      end
-      RD_REQ: begin
-        if (rd_ack && i_rd_rst_n && !rd_wr_reset) begin
-          rd_state_nxt = RD_RELEASE;
+        RD_REQ: begin
+          if (rd_ack && !rd_wr_reset) begin
+            rd_state_nxt = RD_RELEASE;
+          end
         end
-      end
-      RD_RELEASE: begin
-        if (!i_rd_rst_n) begin
-          rd_state_nxt = RD_DRAIN;
-        end else if (!rd_ack) begin
-          rd_state_nxt = RD_RUN;
+        RD_RELEASE: begin
+          if (!rd_ack) begin
+            rd_state_nxt = RD_RUN;
+          end
         end
-      end
-      RD_DRAIN: begin
-        if (!rd_ack) begin
-          rd_state_nxt = RD_REQ;
+        RD_DRAIN: begin
+          if (!rd_ack) begin
+            rd_state_nxt = RD_REQ;
+          end
         end
-      end
-      default: rd_state_nxt = RD_DRAIN;
-    endcase
+        default: rd_state_nxt = RD_DRAIN;
+      endcase
+    end
   end
 
   always_ff @(posedge i_rd_clk) begin
