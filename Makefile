@@ -5,6 +5,8 @@ BUILD ?= build
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+IVERILOG ?= iverilog
+VVP ?= vvp
 PYTHON ?= python3
 SEED ?= 1
 TEST_JOBS ?= 6
@@ -27,7 +29,7 @@ endef
 TESTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-.PHONY: all test lint elab mutants synth timing pnr timing-engine timing-tlp timing-acq timing-lock timing-recovery $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS))
+.PHONY: all test lint elab mutants synth gls timing pnr timing-engine timing-tlp timing-acq timing-lock timing-recovery $(addprefix test-,$(TESTS)) $(addprefix result-,$(TESTS))
 all: lint elab test
 
 # LINT
@@ -137,6 +139,16 @@ synth:
 	test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	$(ORFS_MAKE) synth
 	bash syn/synth_report.sh $(abspath $(BUILD))/orfs/reports/asap7/sgn_top/base/synth_stat.txt
+
+# The netlist of make synth in Icarus from an unknown state, replaying the
+# ports of one top-level test run on the RTL. GLS_NETLIST replaces the netlist
+# and a nonzero GLS_CYCLES stops the replay after that many processing cycles.
+GLS_TEST ?= ev_seq_hold
+GLS_RUN_US ?= 400
+GLS_CYCLES ?= 0
+GLS_NETLIST ?= $(BUILD)/orfs/results/asap7/sgn_top/base/1_2_yosys.v
+gls: $(TOP_BIN)
+	bash dv/gls/run.sh $(BUILD) $(TOP_BIN) $(GLS_TEST) $(GLS_RUN_US) $(SEED) $(GLS_NETLIST) $(GLS_CYCLES)
 
 # The whole block after make synth, at the slow corner on data pins.
 timing:

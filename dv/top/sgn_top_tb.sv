@@ -241,6 +241,57 @@ module sgn_top_tb;
     $finish;
   end
 
+  // PORT TRACE
+  // With +port_trace=FILE, every clock edge, every change of the other inputs
+  // and the outputs at every rising edge of clk are written with their time in
+  // femtoseconds, for a replay on the netlist. The outputs are the values the
+  // edge samples, before it updates them.
+  logic [1:0] trace_clocks;
+  logic [105:0] trace_inputs;
+  int trace_fd = 0;
+
+  assign trace_clocks = {clk, fe_clk};
+  assign trace_inputs = {
+    rst_n, fe_rst_n, fe_l1_i, fe_l1_q, fe_l5_i, fe_l5_q,
+    s_awaddr, s_awprot, s_awvalid, s_wdata, s_wstrb, s_wvalid, s_bready,
+    s_araddr, s_arprot, s_arvalid, s_rready,
+    m_awready, m_wready, m_bid, m_bresp, m_bvalid
+  };
+
+  function automatic longint trace_time();
+    return longint'($realtime * 1000.0);
+  endfunction
+
+  initial begin
+    string trace_file;
+    if ($value$plusargs("port_trace=%s", trace_file)) begin
+      trace_fd = $fopen(trace_file, "w");
+      if (trace_fd == 0) $fatal(1, "cannot open %s", trace_file);
+      $fdisplay(trace_fd, "I %0d %h", trace_time(), trace_inputs);
+    end
+  end
+
+  always @(trace_clocks) begin
+    if (trace_fd != 0) $fdisplay(trace_fd, "C %0d %b", trace_time(), trace_clocks);
+  end
+
+  always @(trace_inputs) begin
+    if (trace_fd != 0) $fdisplay(trace_fd, "I %0d %h", trace_time(), trace_inputs);
+  end
+
+  always @(posedge clk) begin
+    if (trace_fd != 0) begin
+      $fdisplay(trace_fd, "O %0d %h", trace_time(), {
+                s_awready, s_wready, s_bresp, s_bvalid, s_arready, s_rdata, s_rresp, s_rvalid,
+                m_awid, m_awaddr, m_awlen, m_awsize, m_awburst, m_awcache, m_awprot, m_awvalid,
+                m_wdata, m_wstrb, m_wlast, m_wvalid, m_bready, irq});
+    end
+  end
+
+  final begin
+    if (trace_fd != 0) $fclose(trace_fd);
+  end
+
   // PORT RULES
   a_no_x_irq :
   assert property (@(posedge clk) rst_n |-> !$isunknown(irq))
