@@ -72,8 +72,9 @@ The processing clock must be at least six times the sample clock. The two
 clocks are treated as asynchronous. Both resets are synchronous and active low,
 and a reset of one cycle of its own clock is enough. At power-up
 both resets must be asserted with both clocks running, and ``i_fe_rst_n`` must
-be asserted no later than ``i_rst_n`` is released, because the handshake state
-is undefined before either side has been reset.
+be asserted at least three sample-clock cycles before ``i_rst_n`` is released.
+The read side takes its reset state from the acknowledge, which is defined only
+once the sample-side reset has crossed to it.
 
 The sample FIFO between the domains has a reset handshake. A reset of either
 domain requests a reset of the other side through a stretched, synchronized

@@ -154,8 +154,9 @@ built and its tests pass.
    * - Long closed-loop runs
      - The E1 (BOC, memory code) and E1-C/E5a pilot loop tests close every
        4 ms and need 80 ms of simulation, about 12 minutes each, so they run
-       outside the default suite. Their last runs passed.
-     - none (run by hand: ``make test-top_loop_e1``, ``make test-top_loop_pilot``)
+       outside the default suite (``make test-top_loop_e1``, ``make
+       test-top_loop_pilot``). Their last runs passed.
+     - none
    * - Synthesis and layout of the whole block
      - ``make synth`` runs to completion with the memory macros: 1,009,032
        cells, 151,235 flip-flops and 219 macros, of which the acquisition
@@ -220,13 +221,22 @@ built and its tests pass.
        reading the code, without an equivalence proof.
      - none
    * - Power-up reset order
-     - The FIFO handshake is defined only if ``i_fe_rst_n`` is asserted no
-       later than ``i_rst_n`` is released at power-up, as the interface
-       specification requires.
+     - The FIFO handshake is defined only if ``i_fe_rst_n`` is asserted at
+       least three sample-clock cycles before ``i_rst_n`` is released at
+       power-up, as the interface specification requires. That bound comes
+       from the two synchronizer stages of each side. The four-state test
+       (``test-cdc_fifo_x``) overlaps the resets by eight cycles, so the
+       shorter bound is not tested. Clearing the request synchronizer on a
+       sample-side reset shows the read side a false acknowledge drop about
+       two sample cycles long, which was argued harmless for clocks of at
+       least 6:1 but not proven.
      - none
    * - Test gaps
-     - ``EV_DUMP_LOST`` and the ``dump_lost`` flag are not reached at the top
-       level, nor in a closed loop. Blanking and DC removal across gaps are
+     - ``EV_DUMP_LOST`` is reached at the top level only with correlator
+       records off, so the ``dump_lost`` flag of the next dump is not checked
+       at the top level nor in a closed loop. No test fills an engine's
+       lost-event queue in the collector, so ``EVENT_DROP`` bits 15:8 are
+       seen only at 0, and ``sgn_dump_collect`` has no unit testbench. Blanking and DC removal across gaps are
        not compared in correlator records. The ``CMD`` hold-off is reached at
        the top only with a host that issues the next write before the
        response (``early_next``). The top-level checker matches runs by
