@@ -158,8 +158,8 @@ built and its tests pass.
        test-top_loop_pilot``). Their last runs passed.
      - none
    * - Synthesis and layout of the whole block
-     - ``make synth`` runs to completion with the memory macros: 1,009,032
-       cells, 151,235 flip-flops and 219 macros, of which the acquisition
+     - ``make synth`` runs to completion with the memory macros: 1,010,274
+       cells, 151,821 flip-flops and 219 macros, of which the acquisition
        engine has 61 and the lock monitor and sequencer 15. The engine command rows take 120 macros
        (``fakeregfile_64x64``, 8 of 64 words used), and the full-width hold
        registers of the RAM wrappers are several thousand of the
@@ -168,19 +168,38 @@ built and its tests pass.
        per-channel rates, tags, settings and register array in about 31,000
        flip-flops. ``make pnr`` has not been
        run, and the whole block is far above the 40,000 cells at which it
-       must be laid out unit by unit.
+       must be laid out unit by unit. ``syn/signoff_check.py`` checks setup
+       and hold over both corners together, because this version of the
+       flow writes no slack per corner. It checks that the WC and BC
+       libraries were both loaded and that the worst slack over them is not
+       negative, so it reports only the worse corner's figure. It has run
+       only on a small test layout outside the project.
+     - none
+   * - Netlist replay from X
+     - ``make gls`` replays ``ev_seq_hold`` (51,027 processing cycles) on
+       the ASAP7 netlist of ``make synth`` in Icarus. Its first run on the
+       whole-block netlist compiled in about two minutes and had not
+       finished when this list was last updated, so the requirement that
+       the netlist passes a top-level test from X is not yet shown. Earlier
+       trials ran only on a Yosys netlist of ``sgn_top`` that keeps
+       processes, which Icarus simulates less pessimistically than cells.
      - none
    * - Timing evidence
      - Timing after synthesis at the slow corner with ideal clocks, data pins
-       only: the whole block meets 368.28 MHz with +120.6 ps (``make timing``
-       after ``make synth``). The worst path ends behind the read enable of
+       only: the whole block meets 368.28 MHz with +122.4 ps (``make timing``
+       after ``make synth``). The sample FIFO crossing, now bounded to one
+       processing period instead of cut, has +2,355.3 ps over its 32
+       endpoints from ``fe_clk`` to ``clk`` and +2,558.2 ps over its 6
+       endpoints from ``clk`` to ``fe_clk``, with ideal clocks, so the bound
+       still has to be met after placement and clock tree synthesis. The worst path ends behind the read enable of
        the engine command RAMs, which synthesis merges for all ten engines
        into one unbuffered net into 121 pins, because it does not see the
        load of macro pins. The first synthesis with the acquisition engine
        missed by -35.2 ps on that net into the generation-group flops, which
        now read with an enable of their own. ``fe_clk`` has +11,388 ps. One
        engine alone has +665.6 ps (``make timing-engine``), the loop
-       processor +428.1 ps (``make timing-tlp``) and the acquisition engine
+       processor +333.0 ps with its edge inputs constrained (``make
+       timing-tlp``) and the acquisition engine
        +386.1 ps (``make timing-acq``), the lock monitor +1,012.9 ps (``make
        timing-lock``) and the sequencer +583.1 ps (``make timing-recovery``),
        whose port paths rely on the unit constraint's budgets. Hold, the
@@ -200,7 +219,7 @@ built and its tests pass.
        read enable per engine should remove the miss and has not been tried.
      - none
    * - Loop processor area
-     - The loop processor alone synthesizes to 100,893 cells
+     - The loop processor alone synthesizes to 111,669 cells
        (``make timing-tlp``), above the 40,000 cells at which a unit is laid
        out on its own. The loop settings, profiles, snooped arm rates and the
        mode array are flip-flops, and only the per-channel loop state is in a

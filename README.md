@@ -108,6 +108,9 @@ coalescing are not built yet (see Known issues).
   115/154, and event records with two interrupt causes.
 - AXI4-Lite registers, and a 64-bit AXI4 record writer into a ring that
   publishes a record only after every write of it has an OKAY response.
+  Every event source holds its events until the writer takes them, so an
+  event is lost only in a full queue of its own, and each such loss is
+  counted.
 
 The port and register behaviour is specified in `doc/interface.rst`, the unit
 boundaries in `doc/microarchitecture.rst`, and the C register header is
@@ -121,8 +124,8 @@ make lint elab test
 
 `.ci/run` installs what the flow needs (Python packages numpy and galois in a
 virtual environment under `build/`) and runs that command, then
-`make mutants`. The EDA tools (Verilator, Yosys with slang, Verible) are
-expected on the machine.
+`make mutants`. The EDA tools (Verilator, Yosys with slang, Verible, Icarus
+Verilog) are expected on the machine.
 
 | target | what it does |
 |---|---|
@@ -130,9 +133,10 @@ expected on the machine.
 | `elab` | Yosys `read_slang` on the whole design, fails on any latch, loop, undriven or multiply driven net |
 | `test` | unit and top-level testbenches with assertions on and random initial state; ends with `N passed, M failed` |
 | `mutants` | the planted-fault runs of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies only) |
-| `synth`, `timing` | ASAP7 synthesis of the whole block with `syn/config.mk`, then static timing of its netlist at the slow corner, outside CI |
+| `synth`, `timing` | ASAP7 synthesis of the whole block with `syn/config.mk`, then static timing of its netlist at the slow corner, with the sample FIFO crossing reported on its own line under its one-period max delay, outside CI |
+| `gls` | after `make synth`, runs one top-level test on the RTL with a port trace (`GLS_TEST`, default `ev_seq_hold`), replays it on the netlist in Icarus started from X, and checks that every control output is known from the first cycle after both resets and that the outputs equal the RTL's; outside CI |
 | `timing-engine`, `timing-tlp`, `timing-acq`, `timing-lock`, `timing-recovery` | the same for one engine, the loop processor, the acquisition engine, the lock monitor or the recovery sequencer alone (`STAGE=place` adds placement, which does not complete for the acquisition engine) |
-| `pnr` | the ASAP7 layout flow, outside CI and not run yet (see Known issues) |
+| `pnr` | the ASAP7 layout flow, then `syn/signoff_check.py`: no router DRC error, every signal net routed, and no negative setup or hold slack with both the WC and BC corners timed; outside CI and not run yet (see Known issues) |
 
 ## Measured results
 
@@ -149,7 +153,7 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | loss with the processing clock 10 ppm slow | 54 of 9,820,884 sample periods in 1 gap (5.5 ppm) | `make test-top_slow_clock_10ppm` (outside the default suite) |
 | one transient FIFO overflow | one gap, then no further loss | `make test-top_overflow` |
 | one engine after synthesis, slow corner, 2,715 ps clock | 39,967 cells, 5,469 flip-flops, 13 macros, worst slack +665.6 ps | `make timing-engine` |
-| loop processor after synthesis, slow corner | 100,893 cells, worst slack +428.1 ps | `make timing-tlp` |
+| loop processor after synthesis, slow corner, edge inputs constrained | 111,669 cells, worst slack +333.0 ps (register to register +1,342.9 ps) | `make timing-tlp` |
 | GPS C/A search, 21 bins, K = 10, N = 4,096, 10 ms already in the ring | 1,733,884 cycles from the push to the record (target under 2,000,000) | `make test-acq_target` |
 | acquisition surfaces against the bit-exact model | every lag of every bin equal for N = 4,096 with K = 1, 2, 10 and N = 16,384 with K = 1, 2 | `make test-acq_surface` |
 | FFT against the bit-exact model | every output equal, both sizes, back to back and with bubbles; 40 cycles from an input to the output it pushes out | `make test-fft` |
@@ -162,9 +166,12 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | lock monitor against its bit-exact model | every action, edge, register-array change and peek equal in 25 cases | `make test-lock_mon` |
 | lock monitor after synthesis, slow corner | 118,075 cells, 18,356 flip-flops, 14 macros, worst slack +1,012.9 ps | `make timing-lock` |
 | recovery sequencer after synthesis, slow corner | 88,960 cells, 12,717 flip-flops, 1 macro, worst slack +583.1 ps | `make timing-recovery` |
-| whole block after synthesis, slow corner, data pins only | 1,009,032 cells, 151,235 flip-flops, 219 macros; worst setup slack +120.6 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
+| whole block after synthesis, slow corner, data pins only | 1,010,274 cells, 151,821 flip-flops, 219 macros; worst setup slack +122.4 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
+| sample FIFO crossing after synthesis, ideal clocks, 2,715 ps max delay | +2,355.3 ps over 32 endpoints from `fe_clk` to `clk`, +2,558.2 ps over 6 endpoints from `clk` to `fe_clk` | `make timing` |
+| event records, held writer and lost dumps | every event written or counted in its own queue's counter, no `REC_DROP` and no sequence gap: 32 stall and time-lost events under a held memory side, every lost dump raising its own `EV_DUMP_LOST` with one or two losses per engine at a time, and the 18 events of a lock stall on eight channels | `make test-top_ev_seq_hold`, `test-top_ev_dump_lost`, `test-top_ev_dump_pair`, `test-top_ev_recovery`, `test-top_ev_recovery_slow` |
+| sample FIFO gate netlist from X in Icarus | every control output known after each reset alone and both together, no entry replayed | `make test-cdc_fifo_x` |
 | top-level lock and recovery, shortened lock settings | outage to loss, requeues and reacquisition; side-peak start corrected; a genuine satellite 20 dB down at the same Doppler kept while a true cross-correlation lock is dropped and requeued; L5 started from its partner 0.8 chip late pulls in; reassigns racing a requeue and a narrow job | `make test-top_lock_outage`, `test-top_lock_boc`, `test-top_lock_xcorr`, `test-top_lock_partner`, `test-top_lock_race` |
-| lint, elaboration and the 61 tests in a clean clone | 50.5 minutes; 59 passed, and the two that failed (expectations older than the lock monitor) were fixed in the tests and pass alone | `bash .ci/run` (calls `make lint elab test`, then `make mutants`) |
+| lint, elaboration and the 66 tests in a clean clone | 66 passed, 0 failed in 100.7 minutes with `TEST_JOBS=4`, while a whole-block synthesis ran on the same machine; `make mutants` was not run in that clone | `make lint elab test` |
 | planted faults (deliberate test bugs on copies) | all 30 run on the final RTL: 29 killed (M30 after the recovery test gained a BOC requeue), one waived (M07, reasoning only) | `make mutants` |
 
 ## Known issues
