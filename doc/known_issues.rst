@@ -135,9 +135,10 @@ built and its tests pass.
        top level.
      - none
    * - CI wall time
-     - ``make lint elab test`` took 50.5 minutes in a clean clone on this
-       machine with nothing else running, and 100.7 minutes with
-       ``TEST_JOBS=4`` while a whole-block synthesis ran beside it, far
+     - The last ``bash .ci/run`` in a clean clone took 93.2 minutes, of
+       which ``make lint elab test`` took about 78, with one netlist replay
+       running beside it. An earlier ``make lint elab test`` took 100.7
+       minutes with ``TEST_JOBS=4`` beside a whole-block synthesis. Both are far
        above the half hour that the requirements aim at once every unit
        runs at the top. The top-level runs of 20 to 40 ms of samples (closed
        loops, acquisition and the lock tests, 10 to 17 minutes each) and the
@@ -176,7 +177,7 @@ built and its tests pass.
      - ``make gls`` replays ``ev_seq_hold`` (51,027 processing cycles) on
        the ASAP7 netlist of ``make synth`` in Icarus. Its first run on the
        whole-block netlist compiled in about two minutes and had not
-       finished when this list was last updated, so the requirement that
+       finished after 94 minutes of simulation, so the requirement that
        the netlist passes a top-level test from X is not yet shown. Earlier
        trials ran only on a Yosys netlist of ``sgn_top`` that keeps
        processes, which Icarus simulates less pessimistically than cells.
