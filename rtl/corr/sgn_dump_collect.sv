@@ -61,6 +61,16 @@ module sgn_dump_collect
     rr_grant = found_above ? grant_above : grant_any;
   endfunction
 
+  // Engines flagged in a mask
+  function automatic logic [LOST_NUM_W-1:0] engine_count(input logic [NUM_ENGINES-1:0] mask);
+    logic [LOST_NUM_W-1:0] count;
+    count = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      count += LOST_NUM_W'(mask[e]);
+    end
+    return count;
+  endfunction
+
   // ENGINE POP
   logic [NUM_ENGINES-1:0] pop_last_r;
   logic [NUM_ENGINES-1:0] pop_grant;
@@ -223,12 +233,7 @@ module sgn_dump_collect
   logic [LOST_W-1:0] lost_count_r;
   logic lost_pulse_r;
 
-  always_comb begin
-    lost_num = '0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      lost_num += LOST_NUM_W'(i_lost_valid[e]);
-    end
-  end
+  assign lost_num = engine_count(i_lost_valid);
 
   assign lost_sum = {1'b0, lost_count_r} + (LOST_W + 1)'(lost_num);
 
@@ -340,12 +345,7 @@ module sgn_dump_collect
   logic [EVENT_DROP_W-1:0] event_drop_r;
   logic event_drop_pulse_r;
 
-  always_comb begin
-    overflow_num = '0;
-    for (int e = 0; e < NUM_ENGINES; e++) begin
-      overflow_num += LOST_NUM_W'(lost_overflow[e]);
-    end
-  end
+  assign overflow_num = engine_count(lost_overflow);
 
   assign drop_sum = {1'b0, event_drop_r} + (EVENT_DROP_W + 1)'(overflow_num);
 
