@@ -128,24 +128,24 @@ ORFS_MAKE = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 # One engine alone at the slow corner, synthesis or placement (STAGE=place).
 STAGE ?= synth
 timing-engine:
-	bash syn/unit_timing.sh engine $(BUILD)/timing_engine $(STAGE)
+	bash syn/unit_timing.sh sgn_corr_engine $(BUILD)/timing_engine $(STAGE)
 
 # The loop processor alone at the slow corner, the same way.
 timing-tlp:
-	bash syn/unit_timing.sh tlp $(BUILD)/timing_tlp $(STAGE)
+	bash syn/unit_timing.sh sgn_tlp $(BUILD)/timing_tlp $(STAGE)
 
 # The acquisition engine alone at the slow corner after synthesis. Its
 # placement (STAGE=place) does not complete, see the known issues.
 timing-acq:
-	bash syn/unit_timing.sh acq $(BUILD)/timing_acq $(STAGE)
+	bash syn/unit_timing.sh sgn_acq $(BUILD)/timing_acq $(STAGE)
 
 # The lock monitor alone at the slow corner, the same way.
 timing-lock:
-	bash syn/unit_timing.sh lock $(BUILD)/timing_lock $(STAGE)
+	bash syn/unit_timing.sh sgn_lock_mon $(BUILD)/timing_lock $(STAGE)
 
 # The recovery sequencer alone at the slow corner, the same way.
 timing-recovery:
-	bash syn/unit_timing.sh recovery $(BUILD)/timing_recovery $(STAGE)
+	bash syn/unit_timing.sh sgn_recovery_seq $(BUILD)/timing_recovery $(STAGE)
 
 synth:
 	test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -166,7 +166,20 @@ gls: $(TOP_BIN)
 timing:
 	bash syn/timing.sh $(BUILD)
 
+# Unit by unit layout of the block, each unit alone from syn/config.mk and
+# syn/constraint.sdc, PNR_JOBS at a time. The loop processor and the recovery
+# sequencer are laid out at reduced size, see syn/config.mk.
+PNR_UNITS ?= \
+	sgn_fe_capture sgn_cdc_fifo sgn_sample_cond sgn_block_seq \
+	sgn_cmd_arbiter sgn_corr_engine sgn_code_ram sgn_dump_collect \
+	sgn_tlp \
+	sgn_acq_capture sgn_acq_resampler sgn_acq_codegen \
+	sgn_fft_stage_14 sgn_fft_stage_12 sgn_fft_stage_10 sgn_fft_stage_8 \
+	sgn_fft_stage_6 sgn_fft_stage_4 sgn_fft_stage_2 \
+	sgn_acq_xcorr sgn_acq_accum sgn_acq_peak sgn_acq_ctrl \
+	sgn_lock_xcorr sgn_lock_array sgn_lock_track sgn_lock_cn0 sgn_lock_secsync \
+	sgn_recovery_seq \
+	sgn_regs sgn_meas_latch sgn_rec_writer
+PNR_JOBS ?= 2
 pnr:
-	test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	$(ORFS_MAKE) finish
-	$(PYTHON) syn/signoff_check.py $(abspath $(BUILD))/orfs/logs/asap7/sgn_top/base
+	bash syn/pnr.sh $(BUILD)/pnr $(PNR_JOBS) $(PNR_UNITS)

@@ -1,6 +1,18 @@
 export PLATFORM = asap7
-export DESIGN_NAME = sgn_top
-export DESIGN_NICKNAME = sgn_top
+
+# DESIGN
+# SGN_UNIT names what to build: sgn_top for the whole block, or a unit for
+# the unit layouts of make pnr and the unit timing targets. A unit is a
+# module name, or sgn_fft_stage_N for the FFT stage of block length 2^N.
+SGN_UNIT ?= sgn_top
+export DESIGN_NICKNAME = $(SGN_UNIT)
+ifneq ($(filter sgn_fft_stage_%,$(SGN_UNIT)),)
+SGN_FFT_LOG2 = $(patsubst sgn_fft_stage_%,%,$(SGN_UNIT))
+export DESIGN_NAME = sgn_fft_stage
+export VERILOG_TOP_PARAMS = LOG2_L $(SGN_FFT_LOG2) BYPASS_EN $(if $(filter 14,$(SGN_FFT_LOG2)),1,0)
+else
+export DESIGN_NAME = $(SGN_UNIT)
+endif
 
 # SOURCES
 REPO_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))/..)
@@ -41,3 +53,30 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# UNIT LAYOUTS
+# A unit whose area is mostly tall memory macros gets a lower utilization, so
+# that its core is taller than a fakeram7_2048x39 column.
+ifneq ($(filter $(SGN_UNIT),sgn_code_ram),)
+export CORE_UTILIZATION = 20
+endif
+
+# The smallest unit gets a fixed die, because its outputs need hold buffers
+# and pins that a die sized from its few cells cannot hold.
+ifeq ($(SGN_UNIT),sgn_fe_capture)
+export DIE_AREA = 0 0 30 30
+export CORE_AREA = 2 2 28 28
+endif
+
+# In make pnr (SGN_PNR = 1), the loop processor and the recovery sequencer
+# are laid out with one engine of six channels. Their channel registers take
+# most of their area, and at sixty channels each is far above the 40,000
+# cells at which a unit is laid out at reduced size. Their datapaths keep
+# their full width. The timing targets and make synth build every unit at
+# full size.
+SGN_REDUCED_UNITS = sgn_tlp sgn_recovery_seq
+ifeq ($(SGN_PNR),1)
+ifneq ($(filter $(SGN_UNIT),$(SGN_REDUCED_UNITS)),)
+export VERILOG_DEFINES = -D SGN_LAYOUT_ENGINES=1
+endif
+endif

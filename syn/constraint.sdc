@@ -1,11 +1,18 @@
-current_design sgn_top
-
 # CLOCKS (ps)
+# The block and every unit laid out alone share these constraints. A design
+# gets the processing clock on i_clk or i_rd_clk and the sample clock on
+# i_fe_clk or i_wr_clk, whichever ports it has.
 set proc_period 2715
 set fe_period 16292
 
-create_clock -name clk -period $proc_period [get_ports i_clk]
-create_clock -name fe_clk -period $fe_period [get_ports i_fe_clk]
+set proc_clock_port [get_ports -quiet {i_clk i_rd_clk}]
+set fe_clock_port [get_ports -quiet {i_fe_clk i_wr_clk}]
+if { [llength $proc_clock_port] > 0 } {
+  create_clock -name clk -period $proc_period $proc_clock_port
+}
+if { [llength $fe_clock_port] > 0 } {
+  create_clock -name fe_clk -period $fe_period $fe_clock_port
+}
 
 # CLOCK DOMAIN CROSSING
 # The clocks meet only in the sample FIFO, where the Gray pointers, the flush
@@ -14,23 +21,56 @@ create_clock -name fe_clk -period $fe_period [get_ports i_fe_clk]
 # clocks is bounded to one clk period without clock latency rather than cut,
 # so the bits of a pointer arrive within one period of each other and a word
 # settles before its pointer step has crossed both synchronizer stages.
-set_max_delay -ignore_clock_latency -from [get_clocks fe_clk] -to [get_clocks clk] $proc_period
-set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks fe_clk] $proc_period
+if { [llength $proc_clock_port] > 0 && [llength $fe_clock_port] > 0 } {
+  set_max_delay -ignore_clock_latency -from [get_clocks fe_clk] -to [get_clocks clk] $proc_period
+  set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks fe_clk] $proc_period
 
-# The clocks have no phase relation, so a hold check between them means nothing.
-set_false_path -hold -from [get_clocks fe_clk] -to [get_clocks clk]
-set_false_path -hold -from [get_clocks clk] -to [get_clocks fe_clk]
+  # The clocks have no phase relation, so a hold check between them means nothing.
+  set_false_path -hold -from [get_clocks fe_clk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks fe_clk]
+}
 
-# SAMPLE INTERFACE
-set fe_inputs [get_ports {i_fe_rst_n i_fe_l1_i* i_fe_l1_q* i_fe_l5_i* i_fe_l5_q*}]
-set_input_delay -clock fe_clk -max [expr {0.30 * $fe_period}] $fe_inputs
-set_input_delay -clock fe_clk -min [expr {0.05 * $fe_period}] $fe_inputs
+# PORTS
+# Sample-side ports are the front-end buses and reset and, on a unit, the FIFO
+# write side. Every other port belongs to the processing clock.
+set fe_inputs {}
+set fe_outputs {}
+set proc_inputs {}
+set proc_outputs {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if { [lsearch -exact {i_clk i_rd_clk i_fe_clk i_wr_clk} $name] >= 0 } {
+    continue
+  }
+  if { [llength $fe_clock_port] > 0 && ([string match i_fe_* $name] || [string match i_wr_* $name]) } {
+    lappend fe_inputs $port
+  } else {
+    lappend proc_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  if { [llength $fe_clock_port] > 0 && [string match o_wr_* [get_full_name $port]] } {
+    lappend fe_outputs $port
+  } else {
+    lappend proc_outputs $port
+  }
+}
 
-# PROCESSING DOMAIN PORTS
-set proc_inputs [get_ports {i_rst_n i_s_* i_m_*}]
-set_input_delay -clock clk -max [expr {0.30 * $proc_period}] $proc_inputs
-set_input_delay -clock clk -min [expr {0.05 * $proc_period}] $proc_inputs
-
-set proc_outputs [all_outputs]
-set_output_delay -clock clk -max [expr {0.30 * $proc_period}] $proc_outputs
-set_output_delay -clock clk -min [expr {-0.05 * $proc_period}] $proc_outputs
+if { [llength $fe_inputs] > 0 } {
+  set_input_delay -clock fe_clk -max [expr {0.30 * $fe_period}] $fe_inputs
+  set_input_delay -clock fe_clk -min [expr {0.05 * $fe_period}] $fe_inputs
+}
+# The hold margin a receiving flop needs does not grow with the clock period,
+# so a sample-side output keeps that of the processing clock.
+if { [llength $fe_outputs] > 0 } {
+  set_output_delay -clock fe_clk -max [expr {0.30 * $fe_period}] $fe_outputs
+  set_output_delay -clock fe_clk -min [expr {-0.05 * $proc_period}] $fe_outputs
+}
+if { [llength $proc_inputs] > 0 } {
+  set_input_delay -clock clk -max [expr {0.30 * $proc_period}] $proc_inputs
+  set_input_delay -clock clk -min [expr {0.05 * $proc_period}] $proc_inputs
+}
+if { [llength $proc_outputs] > 0 } {
+  set_output_delay -clock clk -max [expr {0.30 * $proc_period}] $proc_outputs
+  set_output_delay -clock clk -min [expr {-0.05 * $proc_period}] $proc_outputs
+}

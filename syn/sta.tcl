@@ -5,6 +5,9 @@ read_verilog $::env(SGN_NETLIST)
 link_design sgn_top
 read_sdc $::env(SGN_SDC)
 
+# The reset nets are unbuffered before placement, so only data pins are timed.
+unset_input_delay [get_ports -quiet {i_rst_n i_fe_rst_n i_rd_rst_n i_wr_rst_n}]
+
 # WORST PATHS
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -unique_paths_to_endpoint -fields {fanout} -digits 1 -format end

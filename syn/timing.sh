@@ -22,7 +22,7 @@ libs=$(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$buil
 [ -n "$libs" ] || { echo "timing: no liberty file for the WC corner"; exit 1; }
 mkdir -p "$build/timing"
 log="$build/timing/sta.log"
-SGN_LIBS="$libs" SGN_NETLIST="$netlist" SGN_SDC="$root/syn/sta.sdc" \
+SGN_LIBS="$libs" SGN_NETLIST="$netlist" SGN_SDC="$root/syn/constraint.sdc" \
   sta -no_splash -exit "$root/syn/sta.tcl" > "$log" 2>&1 \
   || { tail -40 "$log"; echo "timing: sta failed, see $log"; exit 1; }
 

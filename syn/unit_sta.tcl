@@ -9,6 +9,9 @@ if { [info exists ::env(SGN_ODB)] } {
 }
 read_sdc $::env(SGN_SDC)
 
+# The reset nets are unbuffered before placement, so only data pins are timed.
+unset_input_delay [get_ports -quiet {i_rst_n i_fe_rst_n i_rd_rst_n i_wr_rst_n}]
+
 # Placed runs take wire parasitics from the cell positions, with the
 # platform's layer values. There is no clock tree, so the clock stays ideal.
 if { [info exists ::env(SGN_ODB)] } {

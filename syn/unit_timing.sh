@@ -2,16 +2,15 @@
 set -euo pipefail
 
 # Usage: syn/unit_timing.sh UNIT BUILD [STAGE]
-# Synthesizes one unit alone from syn/UNIT/config.mk and times it at the slow
-# corner. STAGE "place" also places the netlist and times it with placement
-# parasitics.
+# Synthesizes one unit alone at full size from syn/config.mk and times it at
+# the slow corner. STAGE "place" also places the netlist and times it with
+# placement parasitics.
 root=$(cd "$(dirname "$0")/.." && pwd)
 unit=$1
 mkdir -p "$2"
 build=$(cd "$2" && pwd)
 stage=${3:-synth}
-config="$root/syn/$unit/config.mk"
-[ -f "$config" ] || { echo "unit timing: no $config"; exit 1; }
+config="$root/syn/config.mk"
 
 if [ -z "${FLOW_HOME:-}" ]; then
   echo "$unit timing: FLOW_HOME is not set"
@@ -24,7 +23,7 @@ fi
 command -v sta > /dev/null || { echo "$unit timing: sta is not on PATH"; exit 1; }
 command -v openroad > /dev/null || { echo "$unit timing: openroad is not on PATH"; exit 1; }
 
-orfs=(make -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$build/orfs" REPO_ROOT="$root")
+orfs=(make -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$build/orfs" REPO_ROOT="$root" SGN_UNIT="$unit")
 design=$("${orfs[@]}" -s print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: *//p')
 [ -n "$design" ] || { echo "$unit timing: no DESIGN_NAME in $config"; exit 1; }
 results="$build/orfs/results/asap7/$design/base"
@@ -39,7 +38,7 @@ results="$build/orfs/results/asap7/$design/base"
 # STATIC TIMING
 libs=$("${orfs[@]}" -s print-LIB_FILES | sed -n 's/^LIB_FILES: *//p')
 [ -n "$libs" ] || { echo "$unit timing: no liberty file for the WC corner"; exit 1; }
-export SGN_LIBS="$libs" SGN_SDC="$root/syn/$unit/constraint.sdc" SGN_TOP="$design"
+export SGN_LIBS="$libs" SGN_SDC="$root/syn/constraint.sdc" SGN_TOP="$design"
 log="$build/sta_$stage.log"
 if [ "$stage" = synth ]; then
   SGN_NETLIST="$results/1_2_yosys.v" sta -no_splash -exit "$root/syn/unit_sta.tcl" > "$log" 2>&1 \

@@ -2,7 +2,13 @@
 package sgn_pkg;
 
   // SIZES
+  // SGN_LAYOUT_ENGINES builds fewer engines and channels for the reduced-size
+  // unit layouts. The product and every test use the full ten.
+`ifdef SGN_LAYOUT_ENGINES
+  localparam int NUM_ENGINES = `SGN_LAYOUT_ENGINES;
+`else
   localparam int NUM_ENGINES = 10;
+`endif
   localparam int CH_PER_ENGINE = 6;
   localparam int NUM_CHANNELS = NUM_ENGINES * CH_PER_ENGINE;
   localparam int CH_W = 6;
