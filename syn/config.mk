@@ -54,6 +54,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
+# TIMING REPAIR
+# Hold is repaired to a 30 ps margin after clock tree synthesis and global
+# routing, because the detailed routes add enough delay difference to turn a
+# path repaired to zero slightly negative. Every output needs about 136 ps
+# of hold delay against its -0.05 period minimum output delay.
+export HOLD_SLACK_MARGIN = 30
+
 # UNIT LAYOUTS
 # A unit whose area is mostly tall memory macros gets a lower utilization, so
 # that its core is taller than a fakeram7_2048x39 column.
@@ -64,6 +71,7 @@ endif
 # The smallest unit gets a fixed die, because its outputs need hold buffers
 # and pins that a die sized from its few cells cannot hold.
 ifeq ($(SGN_UNIT),sgn_fe_capture)
+export CORE_UTILIZATION =
 export DIE_AREA = 0 0 30 30
 export CORE_AREA = 2 2 28 28
 endif

@@ -1,5 +1,6 @@
 """Checks the layout results of make pnr against the sign-off rules."""
 
+import functools
 import json
 import math
 import re
@@ -10,6 +11,21 @@ import tempfile
 from pathlib import Path
 
 CORNERS = (("WC", "slow"), ("BC", "fast"))
+
+# Each clock with the ports that can carry it and its period in ps
+CLOCKS = {"clk": (("i_clk", "i_rd_clk"), 2715), "fe_clk": (("i_fe_clk", "i_wr_clk"), 16292)}
+
+# The timer keeps a period as a single-precision float, so 16292 ps reads back
+# as 16292.001 ps.
+PERIOD_TOLERANCE = 0.01
+
+# A port delay must be in the one-line form that write_sdc gives it. Any other
+# command is refused, apart from those below, which set no port delay. The
+# clocks are taken from the timer instead.
+PORT_DELAY = re.compile(r"set_(input|output)_delay -?[\d.]+ -clock \[get_clocks \{\w+\}\] "
+                        r"-(min|max) -add_delay \[get_ports \{([^\s{}]+)\}\]")
+OTHER_COMMANDS = ("current_design", "create_clock", "set_propagated_clock", "set_max_delay",
+                  "set_false_path")
 
 # The final database is read again, because the flow stops on an unrouted net
 # but records no count of them.
@@ -33,6 +49,25 @@ foreach net [[ord::get_db_block] getNets] {{
 puts "signal nets $signal unrouted $unrouted"
 """
 
+CONSTRAINTS_TCL = """
+read_db {odb}
+read_sdc {sdc}
+foreach clock [all_clocks] {{
+  set sources {{}}
+  foreach source [get_property $clock sources] {{
+    lappend sources [get_full_name $source]
+  }}
+  puts "clock [get_name $clock] [get_property $clock period] [lsort $sources]"
+}}
+foreach port [all_inputs] {{
+  puts "input [get_full_name $port]"
+}}
+foreach port [all_outputs] {{
+  puts "output [get_full_name $port]"
+}}
+puts "constraints read"
+"""
+
 
 def read_metric(log_dir, file_name, key):
     path = log_dir / file_name
@@ -50,29 +85,111 @@ def check_drc(log_dir):
     return f"{errors}", errors == 0
 
 
-def check_unrouted(log_dir):
+def results_file(log_dir, name):
     parts = log_dir.parts
     if "logs" not in parts:
         raise ValueError(f"{log_dir} is not a flow log folder")
     index = len(parts) - 1 - parts[::-1].index("logs")
-    odb = Path(*parts[:index], "results", *parts[index + 1:]) / "6_final.odb"
-    if not odb.is_file():
-        raise ValueError(f"no final database at {odb}")
+    path = Path(*parts[:index], "results", *parts[index + 1:]) / name
+    if not path.is_file():
+        raise ValueError(f"no {name} at {path}")
+    return path
+
+
+def tail(output):
+    return " ".join(output.split())[-300:]
+
+
+def run_openroad(script_text, task):
     if shutil.which("openroad") is None:
         raise ValueError("openroad is not on PATH")
     with tempfile.NamedTemporaryFile("w", suffix=".tcl") as script:
-        script.write(UNROUTED_TCL.format(odb=odb))
+        script.write(script_text)
         script.flush()
         run = subprocess.run(["openroad", "-no_splash", "-exit", script.name],
                              capture_output=True, text=True, timeout=3600, check=False)
-    found = re.findall(r"^signal nets (\d+) unrouted (\d+)$", run.stdout, re.MULTILINE)
-    if run.returncode != 0 or len(found) != 1:
-        raise ValueError(f"openroad could not count the routed nets of {odb}: "
-                         f"{(run.stdout + run.stderr).strip()[-300:]}")
+    if run.returncode != 0:
+        raise ValueError(f"openroad could not {task}: {tail(run.stdout + run.stderr)}")
+    return run.stdout
+
+
+def check_unrouted(log_dir):
+    odb = results_file(log_dir, "6_final.odb")
+    output = run_openroad(UNROUTED_TCL.format(odb=odb), f"count the routed nets of {odb}")
+    found = re.findall(r"^signal nets (\d+) unrouted (\d+)$", output, re.MULTILINE)
+    if len(found) != 1:
+        raise ValueError(f"openroad gave no net count for {odb}: {tail(output)}")
     signal, unrouted = (int(count) for count in found[0])
     if signal == 0:
         raise ValueError(f"{odb} has no signal net")
     return f"{unrouted} of {signal} signal nets", unrouted == 0
+
+
+@functools.lru_cache
+def read_constraints(log_dir):
+    sdc = results_file(log_dir, "6_final.sdc")
+    delays = set()
+    for line in sdc.read_text().replace("\\\n", " ").splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = PORT_DELAY.fullmatch(line)
+        if match:
+            delays.add(match.groups())
+        elif line.split()[0] not in OTHER_COMMANDS:
+            raise ValueError(f"cannot read '{line[:100]}' in {sdc}")
+
+    odb = results_file(log_dir, "6_final.odb")
+    output = run_openroad(CONSTRAINTS_TCL.format(odb=odb, sdc=sdc), f"read {sdc} on {odb}")
+    if not re.search(r"^constraints read$", output, re.MULTILINE):
+        raise ValueError(f"openroad did not finish reading {sdc}: {tail(output)}")
+
+    # The timer drops a command on a missing clock or port with only a warning.
+    warnings = re.findall(r"^\[WARNING.*$", output, re.MULTILINE)
+    if warnings:
+        raise ValueError(f"openroad warned while reading {sdc}: {warnings[0]}")
+    found = re.findall(r"^clock (\S+) (\S+)(.*)$", output, re.MULTILINE)
+    clocks = {name: (float(period), sources.split()) for name, period, sources in found}
+    inputs = re.findall(r"^input (\S+)$", output, re.MULTILINE)
+    outputs = re.findall(r"^output (\S+)$", output, re.MULTILINE)
+    return clocks, inputs, outputs, delays
+
+
+def describe_clocks(clocks):
+    return ", ".join(f"{name} {period:.3f} ps on {' '.join(ports) or 'no port'}"
+                     for name, (period, ports) in sorted(clocks.items())) or "none"
+
+
+def check_clocks(log_dir):
+    clocks, inputs, _, _ = read_constraints(log_dir)
+    expected = {}
+    for name, (ports, period) in CLOCKS.items():
+        present = sorted(port for port in ports if port in inputs)
+        if present:
+            expected[name] = (period, present)
+    if not expected:
+        raise ValueError("the design has none of the clock ports")
+    ok = clocks.keys() == expected.keys() and all(
+        abs(clocks[name][0] - period) < PERIOD_TOLERANCE and sorted(clocks[name][1]) == ports
+        for name, (period, ports) in expected.items())
+    if ok:
+        return describe_clocks(clocks), True
+    return f"{describe_clocks(clocks)}, where the rule asks for {describe_clocks(expected)}", False
+
+
+def check_port_delays(log_dir):
+    _, inputs, outputs, delays = read_constraints(log_dir)
+    clock_ports = {port for ports, _ in CLOCKS.values() for port in ports}
+    data_inputs = [port for port in inputs if port not in clock_ports]
+    missing = [f"-{bound} {direction} delay on {port}"
+               for direction, ports in (("input", data_inputs), ("output", outputs))
+               for port in ports
+               for bound in ("min", "max")
+               if (direction, bound, port) not in delays]
+    if missing:
+        more = f" and {len(missing) - 3} more" if len(missing) > 3 else ""
+        return f"no {', '.join(missing[:3])}{more}", False
+    return f"-min and -max on {len(data_inputs)} inputs and {len(outputs)} outputs", True
 
 
 def corners_loaded(log_dir):
@@ -107,6 +224,8 @@ def main():
     checks = [
         ("router DRC errors", lambda: check_drc(log_dir)),
         ("unrouted nets", lambda: check_unrouted(log_dir)),
+        ("clocks", lambda: check_clocks(log_dir)),
+        ("port delays", lambda: check_port_delays(log_dir)),
     ]
     for corner, speed in CORNERS:
         for check in ("setup", "hold"):
