@@ -21,12 +21,17 @@ for tool in openroad yosys; do
 done
 python=${PYTHON:-python3}
 
+# The cores are shared out among the units that run at once, because the
+# detailed router takes memory for every thread it starts.
+cores=$(($(nproc) / jobs))
+[ "$cores" -ge 1 ] || cores=1
+
 # ONE UNIT
 layout() {
   local unit=$1
   local work="$build/$unit"
   local orfs=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work/orfs"
-    REPO_ROOT="$root" SGN_UNIT="$unit" SGN_PNR=1)
+    REPO_ROOT="$root" SGN_UNIT="$unit" SGN_PNR=1 NUM_CORES="$cores")
   local logs="$work/orfs/logs/asap7/$unit/base"
   local stat="$work/orfs/reports/asap7/$unit/base/synth_stat.txt"
   rm -rf "$work"
@@ -46,7 +51,7 @@ layout() {
   fi
 }
 export -f layout
-export root build python
+export root build python cores
 
 printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'layout "$1"' _ {}
 
