@@ -61,11 +61,36 @@ export PLACE_DENSITY = 0.55
 # of hold delay against its -0.05 period minimum output delay.
 export HOLD_SLACK_MARGIN = 30
 
+# The platform keeps every cell of half or third drive out of use, which
+# takes its hold buffers (HB1xp67 to HB4xp67) with it. They are let back in,
+# because every output needs about 100 ps of hold delay and one BUFx2 gives
+# only a tenth of that at the fast corner. The rest of the list is the
+# platform's.
+SGN_WEAK_CELLS = A2O1A1Ixp33 A2O1A1O1Ixp25 AOI211xp5 AOI21xp33 AOI21xp5 AOI221xp5 \
+	AOI222xp33 AOI22xp33 AOI22xp5 AOI311xp33 AOI31xp33 AOI31xp67 AOI321xp33 \
+	AOI322xp5 AOI32xp33 AOI331xp33 AOI332xp33 AOI333xp33 AOI33xp33 HAxp5 \
+	INVxp33 INVxp67 MAJIxp5 NAND2x1p5 NAND2xp33 NAND2xp5 NAND2xp67 NAND3xp33 \
+	NAND4xp25 NAND4xp75 NAND5xp2 NOR2x1p5 NOR2xp33 NOR2xp67 NOR3xp33 NOR4xp25 \
+	NOR4xp75 NOR5xp2 O2A1O1Ixp33 O2A1O1Ixp5 OAI211xp5 OAI21xp33 OAI21xp5 \
+	OAI221xp5 OAI222xp33 OAI22xp33 OAI22xp5 OAI311xp33 OAI31xp33 OAI31xp67 \
+	OAI321xp33 OAI322xp33 OAI32xp33 OAI331xp33 OAI332xp33 OAI333xp33 OAI33xp33 \
+	XNOR2xp5 XOR2xp5
+override export DONT_USE_CELLS = $(addsuffix _ASAP7*,$(SGN_WEAK_CELLS)) SDF* ICG*
+
 # UNIT LAYOUTS
 # A unit whose area is mostly tall memory macros gets a lower utilization, so
 # that its core is taller than a fakeram7_2048x39 column.
 ifneq ($(filter $(SGN_UNIT),sgn_code_ram),)
 export CORE_UTILIZATION = 20
+endif
+
+# Units with more ports than a die sized from their cells has pin slots on
+# its edge (about ten per micrometre) get a lower utilization.
+ifeq ($(SGN_UNIT),sgn_regs)
+export CORE_UTILIZATION = 12
+endif
+ifeq ($(SGN_UNIT),sgn_dump_collect)
+export CORE_UTILIZATION = 15
 endif
 
 # The smallest unit gets a fixed die, because its outputs need hold buffers

@@ -30,6 +30,24 @@ if { [llength $proc_clock_port] > 0 && [llength $fe_clock_port] > 0 } {
   set_false_path -hold -from [get_clocks clk] -to [get_clocks fe_clk]
 }
 
+# PORT REFERENCE
+# The ports are timed against the clock as it reaches the design's own
+# registers, because every unit sits on the block's one balanced clock tree
+# and the register across a port sees the same insertion delay. Timed against
+# the clock port instead, every input would owe the full insertion delay to
+# hold and every output would be granted it. The register is the first by
+# name of each clock, so the choice is the same in every run.
+proc sgn_reference_pin { clock } {
+  set names {}
+  foreach pin [all_registers -edge_triggered -clock_pins -clock $clock] {
+    lappend names [get_full_name $pin]
+  }
+  if { [llength $names] == 0 } {
+    error "constraint.sdc: no register on clock $clock"
+  }
+  return [get_pins [lindex [lsort $names] 0]]
+}
+
 # PORTS
 # Sample-side ports are the front-end buses and reset and, on a unit, the FIFO
 # write side. Every other port belongs to the processing clock.
@@ -37,9 +55,15 @@ set fe_inputs {}
 set fe_outputs {}
 set proc_inputs {}
 set proc_outputs {}
+# Before placement the reset nets are unbuffered, so the synthesis timing
+# scripts set sgn_data_pins_only and time the data pins alone.
+set reset_ports {i_rst_n i_fe_rst_n i_rd_rst_n i_wr_rst_n}
 foreach port [all_inputs] {
   set name [get_full_name $port]
   if { [lsearch -exact {i_clk i_rd_clk i_fe_clk i_wr_clk} $name] >= 0 } {
+    continue
+  }
+  if { [info exists ::sgn_data_pins_only] && [lsearch -exact $reset_ports $name] >= 0 } {
     continue
   }
   if { [llength $fe_clock_port] > 0 && ([string match i_fe_* $name] || [string match i_wr_* $name]) } {
@@ -56,21 +80,28 @@ foreach port [all_outputs] {
   }
 }
 
+if { [llength $fe_inputs] + [llength $fe_outputs] > 0 } {
+  set fe_reference [sgn_reference_pin fe_clk]
+}
+if { [llength $proc_inputs] + [llength $proc_outputs] > 0 } {
+  set proc_reference [sgn_reference_pin clk]
+}
+
 if { [llength $fe_inputs] > 0 } {
-  set_input_delay -clock fe_clk -max [expr {0.30 * $fe_period}] $fe_inputs
-  set_input_delay -clock fe_clk -min [expr {0.05 * $fe_period}] $fe_inputs
+  set_input_delay -clock fe_clk -reference_pin $fe_reference -max [expr {0.30 * $fe_period}] $fe_inputs
+  set_input_delay -clock fe_clk -reference_pin $fe_reference -min [expr {0.05 * $fe_period}] $fe_inputs
 }
 # The hold margin a receiving flop needs does not grow with the clock period,
 # so a sample-side output keeps that of the processing clock.
 if { [llength $fe_outputs] > 0 } {
-  set_output_delay -clock fe_clk -max [expr {0.30 * $fe_period}] $fe_outputs
-  set_output_delay -clock fe_clk -min [expr {-0.05 * $proc_period}] $fe_outputs
+  set_output_delay -clock fe_clk -reference_pin $fe_reference -max [expr {0.30 * $fe_period}] $fe_outputs
+  set_output_delay -clock fe_clk -reference_pin $fe_reference -min [expr {-0.05 * $proc_period}] $fe_outputs
 }
 if { [llength $proc_inputs] > 0 } {
-  set_input_delay -clock clk -max [expr {0.30 * $proc_period}] $proc_inputs
-  set_input_delay -clock clk -min [expr {0.05 * $proc_period}] $proc_inputs
+  set_input_delay -clock clk -reference_pin $proc_reference -max [expr {0.30 * $proc_period}] $proc_inputs
+  set_input_delay -clock clk -reference_pin $proc_reference -min [expr {0.05 * $proc_period}] $proc_inputs
 }
 if { [llength $proc_outputs] > 0 } {
-  set_output_delay -clock clk -max [expr {0.30 * $proc_period}] $proc_outputs
-  set_output_delay -clock clk -min [expr {-0.05 * $proc_period}] $proc_outputs
+  set_output_delay -clock clk -reference_pin $proc_reference -max [expr {0.30 * $proc_period}] $proc_outputs
+  set_output_delay -clock clk -reference_pin $proc_reference -min [expr {-0.05 * $proc_period}] $proc_outputs
 }

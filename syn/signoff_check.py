@@ -23,7 +23,8 @@ PERIOD_TOLERANCE = 0.01
 # command is refused, apart from those below, which set no port delay. The
 # clocks are taken from the timer instead.
 PORT_DELAY = re.compile(r"set_(input|output)_delay -?[\d.]+ -clock \[get_clocks \{\w+\}\] "
-                        r"-(min|max) -add_delay \[get_ports \{([^\s{}]+)\}\]")
+                        r"-(min|max) -add_delay (?:-reference_pin \[get_pins \{[^\s{}]+\}\] )?"
+                        r"\[get_ports \{([^\s{}]+)\}\]")
 OTHER_COMMANDS = ("current_design", "create_clock", "set_propagated_clock", "set_max_delay",
                   "set_false_path")
 

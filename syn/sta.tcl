@@ -3,10 +3,9 @@ foreach lib $::env(SGN_LIBS) {
 }
 read_verilog $::env(SGN_NETLIST)
 link_design sgn_top
-read_sdc $::env(SGN_SDC)
-
 # The reset nets are unbuffered before placement, so only data pins are timed.
-unset_input_delay [get_ports -quiet {i_rst_n i_fe_rst_n i_rd_rst_n i_wr_rst_n}]
+set ::sgn_data_pins_only 1
+read_sdc $::env(SGN_SDC)
 
 # WORST PATHS
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \

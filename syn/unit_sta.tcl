@@ -7,10 +7,9 @@ if { [info exists ::env(SGN_ODB)] } {
   read_verilog $::env(SGN_NETLIST)
   link_design $::env(SGN_TOP)
 }
-read_sdc $::env(SGN_SDC)
-
 # The reset nets are unbuffered before placement, so only data pins are timed.
-unset_input_delay [get_ports -quiet {i_rst_n i_fe_rst_n i_rd_rst_n i_wr_rst_n}]
+set ::sgn_data_pins_only 1
+read_sdc $::env(SGN_SDC)
 
 # Placed runs take wire parasitics from the cell positions, with the
 # platform's layer values. There is no clock tree, so the clock stays ideal.
