@@ -168,7 +168,9 @@ timing:
 
 # Unit by unit layout of the block, each unit alone from syn/config.mk and
 # syn/constraint.sdc, PNR_JOBS at a time. The loop processor and the recovery
-# sequencer are laid out at reduced size, see syn/config.mk.
+# sequencer are laid out at reduced size, see syn/config.mk. One unit runs at
+# a time by default, because the detailed router of a unit of 20,000 to
+# 45,000 cells took 12 to 16 GB, and two of them at once ran out of memory.
 PNR_UNITS ?= \
 	sgn_fe_capture sgn_cdc_fifo sgn_sample_cond sgn_block_seq \
 	sgn_cmd_arbiter sgn_corr_engine sgn_code_ram sgn_dump_collect \
@@ -180,6 +182,6 @@ PNR_UNITS ?= \
 	sgn_lock_xcorr sgn_lock_array sgn_lock_track sgn_lock_cn0 sgn_lock_secsync \
 	sgn_recovery_seq \
 	sgn_regs sgn_meas_latch sgn_rec_writer
-PNR_JOBS ?= 2
+PNR_JOBS ?= 1
 pnr:
 	bash syn/pnr.sh $(BUILD)/pnr $(PNR_JOBS) $(PNR_UNITS)
