@@ -155,23 +155,70 @@ built and its tests pass.
        outside the default suite (``make test-top_loop_e1``, ``make
        test-top_loop_pilot``). Their last runs passed.
      - none
-   * - Synthesis and layout of the whole block
+   * - Synthesis of the whole block
      - ``make synth`` runs to completion with the memory macros: 1,010,274
        cells, 151,821 flip-flops and 219 macros, of which the acquisition
        engine has 61 and the lock monitor and sequencer 15. The engine command rows take 120 macros
        (``fakeregfile_64x64``, 8 of 64 words used), and the full-width hold
        registers of the RAM wrappers are several thousand of the
        flip-flops. The lock monitor (118,075 cells, ``make timing-lock``) and
-       the sequencer (88,960 cells, ``make timing-recovery``) keep their
+       the sequencer (``make timing-recovery``) keep their
        per-channel rates, tags, settings and register array in about 31,000
-       flip-flops. ``make pnr`` has not been
-       run, and the whole block is far above the 40,000 cells at which it
-       must be laid out unit by unit. ``syn/signoff_check.py`` checks setup
-       and hold over both corners together, because this version of the
-       flow writes no slack per corner. It checks that the WC and BC
-       libraries were both loaded and that the worst slack over them is not
-       negative, so it reports only the worse corner's figure. It has run
-       only on a small test layout outside the project.
+       flip-flops.
+     - none
+   * - Unit layouts
+     - ``make pnr`` has not yet run to the end. Of its 32 units, these were
+       laid out with the final configuration and constraints and passed every
+       sign-off check: ``sgn_lock_cn0`` (7,395 cells after synthesis, worst
+       setup slack +568.8 ps, worst hold slack +23.5 ps),
+       ``sgn_acq_resampler`` (4,752 cells, +901.7 ps, +19.2 ps) and
+       ``sgn_acq_codegen`` (2,488 cells, +404.5 ps, +39.8 ps). These passed with an earlier version of
+       the constraints, which timed the ports against the clock port and kept
+       the hold buffers out of use, and were not run again:
+       ``sgn_fe_capture``, ``sgn_cdc_fifo``, ``sgn_sample_cond`` and
+       ``sgn_cmd_arbiter``. The detailed routing of ``sgn_tlp``, ``sgn_regs``,
+       ``sgn_meas_latch``, ``sgn_acq_ctrl`` and ``sgn_corr_engine`` was
+       ended by the kernel's out-of-memory killer while several layouts ran
+       at once, each router taking 12 to 16 GB, and that of
+       ``sgn_block_seq`` was stopped by hand for the same reason. The engine
+       and ``sgn_lock_track`` were being routed again, one beside the other,
+       when this list was written. The other units were not run.
+       The first detailed-routing pass of the larger units leaves thousands of
+       violations (4,880 at 60 % of the engine), which makes it slow and
+       memory-hungry. The cause was not investigated.
+     - none
+   * - Parts of the block that are not laid out
+     - The connecting logic of ``sgn_top`` and ``sgn_corr_array`` and the
+       glue of ``sgn_acq`` (10 cells after synthesis) and ``sgn_fft_r22``
+       (172 cells) are in no unit layout. Nor is the lock monitor's own logic,
+       about 24,000 cells with the action queue and state RAM macros, because
+       a reduced-size lock monitor is larger than the full one (its channel
+       RAMs turn into flip-flops). Laying it out with its five sub-units as
+       abstracts from their own layouts, as the flow's block mechanism does,
+       worked on a small example outside the project and was not finished on
+       the lock monitor. The loop processor and the recovery sequencer are
+       laid out with six channels, so their channel read multiplexers are
+       6:1 instead of 60:1 and are timed at full size only after synthesis
+       (``make timing-tlp``, ``make timing-recovery``). The flat layout of the
+       whole block, which stopped in detailed placement (DPL-0036) with engine
+       command-RAM macros not legalized, is no longer run and its cause was
+       not investigated.
+     - none
+   * - Sign-off check limits
+     - ``syn/signoff_check.py`` takes setup and hold over both corners
+       together, because this version of the flow writes no slack per
+       corner. It checks that the WC and BC libraries were both loaded and
+       that the worst slack over them is not negative, so it reports only the
+       worse corner's figure. It accepts ``set_max_delay`` and
+       ``set_false_path`` lines in the final constraints without checking
+       them, and checks that every port has a minimum and a maximum delay but
+       not their values.
+     - none
+   * - Output hold budget
+     - The minimum output delay of -5 % of the processing period asks the
+       unit to hold every output 136 ps after the clock at its registers, so
+       about 100 ps of hold delay goes onto every output. The engine took 712
+       hold buffers at clock tree synthesis.
      - none
    * - Netlist replay from X
      - ``make gls`` replays ``ev_seq_hold`` (51,027 processing cycles) on

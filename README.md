@@ -133,10 +133,53 @@ Verilog) are expected on the machine.
 | `elab` | Yosys `read_slang` on the whole design, fails on any latch, loop, undriven or multiply driven net |
 | `test` | unit and top-level testbenches with assertions on and random initial state; ends with `N passed, M failed` |
 | `mutants` | the planted-fault runs of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies only) |
-| `synth`, `timing` | ASAP7 synthesis of the whole block with `syn/config.mk`, then static timing of its netlist at the slow corner, with the sample FIFO crossing reported on its own line under its one-period max delay, outside CI |
+| `synth`, `timing` | ASAP7 synthesis of the whole block at full size with `syn/config.mk` and `syn/constraint.sdc`, then static timing of its netlist at the slow corner, with the sample FIFO crossing reported on its own line under its one-period max delay, outside CI |
 | `gls` | after `make synth`, runs one top-level test on the RTL with a port trace (`GLS_TEST`, default `ev_seq_hold`), replays it on the netlist in Icarus started from X, and checks that every control output is known from the first cycle after both resets and that the outputs equal the RTL's; outside CI |
 | `timing-engine`, `timing-tlp`, `timing-acq`, `timing-lock`, `timing-recovery` | the same for one engine, the loop processor, the acquisition engine, the lock monitor or the recovery sequencer alone (`STAGE=place` adds placement, which does not complete for the acquisition engine) |
-| `pnr` | the ASAP7 layout flow, then `syn/signoff_check.py`: no router DRC error, every signal net routed, and no negative setup or hold slack with both the WC and BC corners timed; outside CI and not run yet (see Known issues) |
+| `pnr` | the unit-by-unit ASAP7 layout of the block described under Layout, each unit checked by `syn/signoff_check.py`; outside CI |
+
+## Layout
+
+The flow has one configuration, `syn/config.mk`, and one constraint file,
+`syn/constraint.sdc`, for the whole block and for each of its units.
+`SGN_UNIT` names what is built, `sgn_top` by default. `make synth` and
+`make timing` synthesize and time the whole block at full size. At about a
+million cells the block is far above the 40,000 cells up to which it would be
+laid out whole, so `make pnr` lays it out unit by unit. Each unit is taken
+alone through the stock OpenROAD flow and then checked by
+`syn/signoff_check.py`: no router DRC error, every signal net routed, `clk`
+at 2,715 ps and `fe_clk` at 16,292 ps on the unit's clock ports and no other
+clock, a minimum and a maximum delay on every other port, and no negative
+setup or hold slack with both the WC and the BC corner loaded. `make pnr`
+fails if any unit fails. It runs one unit at a time (`PNR_JOBS`), because the
+detailed router of a large unit took 12 to 16 GB.
+
+| block | units laid out |
+|---|---|
+| sample interface | `sgn_fe_capture`, `sgn_cdc_fifo`, `sgn_sample_cond`, `sgn_block_seq` |
+| correlator array | `sgn_cmd_arbiter`, `sgn_corr_engine` (one of the ten identical engines), `sgn_code_ram`, `sgn_dump_collect` |
+| loop processor | `sgn_tlp`, with one engine's six channels |
+| acquisition engine | `sgn_acq_capture`, `sgn_acq_resampler`, `sgn_acq_codegen`, the seven FFT stages (`sgn_fft_stage_N` for block length 2^N), `sgn_acq_xcorr`, `sgn_acq_accum`, `sgn_acq_peak`, `sgn_acq_ctrl` |
+| lock monitor | `sgn_lock_xcorr`, `sgn_lock_array`, `sgn_lock_track`, `sgn_lock_cn0`, `sgn_lock_secsync` |
+| recovery sequencer | `sgn_recovery_seq`, with one engine's six channels |
+| host interface | `sgn_regs`, `sgn_meas_latch`, `sgn_rec_writer` |
+
+The loop processor and the recovery sequencer are built with one engine
+(`SGN_LAYOUT_ENGINES`), because their channel registers make them 111,669 and
+88,960 cells at full size. Their datapaths keep their full width. Reduced
+sizes do not help the lock monitor, whose small channel RAMs then fall below
+the macro threshold and turn into flip-flops, so it is laid out by its five
+sub-units. Not laid out at all are the connecting logic of `sgn_top`,
+`sgn_corr_array`, `sgn_acq` and `sgn_fft_r22` and the lock monitor's own
+logic (about 24,000 cells), see Known issues.
+
+The port delays of a unit are the block's budgets: 30 % of the period as the
+maximum and 5 % as the minimum input delay, 30 % as the maximum and -5 % of
+the processing period as the minimum output delay. They are given against the
+clock at a register of the unit (`-reference_pin`), because every unit sits on
+the block's one balanced clock tree. Hold is repaired to a 30 ps margin, with
+the platform's hold buffers `HB1xp67` to `HB4xp67`, which the platform keeps
+out of use with its other weak cells.
 
 ## Measured results
 
@@ -167,6 +210,7 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | lock monitor after synthesis, slow corner | 118,075 cells, 18,356 flip-flops, 14 macros, worst slack +1,012.9 ps | `make timing-lock` |
 | recovery sequencer after synthesis, slow corner | 88,960 cells, 12,717 flip-flops, 1 macro, worst slack +583.1 ps | `make timing-recovery` |
 | whole block after synthesis, slow corner, data pins only | 1,010,274 cells, 151,821 flip-flops, 219 macros; worst setup slack +122.4 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
+| unit layouts through sign-off, slow and fast corners | `sgn_lock_cn0` setup +568.8 ps and hold +23.5 ps, `sgn_acq_resampler` +901.7 ps and +19.2 ps, `sgn_acq_codegen` +404.5 ps and +39.8 ps, no DRC error and no unrouted net; the other units not yet through, see Known issues | `make pnr` (these units alone) |
 | sample FIFO crossing after synthesis, ideal clocks, 2,715 ps max delay | +2,355.3 ps over 32 endpoints from `fe_clk` to `clk`, +2,558.2 ps over 6 endpoints from `clk` to `fe_clk` | `make timing` |
 | event records, held writer and lost dumps | every event written or counted in its own queue's counter, no `REC_DROP` and no sequence gap: 32 stall and time-lost events under a held memory side, every lost dump raising its own `EV_DUMP_LOST` with one or two losses per engine at a time, and the 18 events of a lock stall on eight channels | `make test-top_ev_seq_hold`, `test-top_ev_dump_lost`, `test-top_ev_dump_pair`, `test-top_ev_recovery`, `test-top_ev_recovery_slow` |
 | sample FIFO gate netlist from X in Icarus | every control output known after each reset alone and both together, no entry replayed | `make test-cdc_fifo_x` |
