@@ -171,6 +171,7 @@ built and its tests pass.
        laid out with the final configuration and constraints and passed every
        sign-off check: ``sgn_lock_cn0`` (7,395 cells after synthesis, worst
        setup slack +568.8 ps, worst hold slack +23.5 ps),
+       ``sgn_lock_track`` (15,867 cells, +175.5 ps, +13.2 ps),
        ``sgn_acq_resampler`` (4,752 cells, +901.7 ps, +19.2 ps) and
        ``sgn_acq_codegen`` (2,488 cells, +404.5 ps, +39.8 ps). These passed with an earlier version of
        the constraints, which timed the ports against the clock port and kept
@@ -181,8 +182,7 @@ built and its tests pass.
        ended by the kernel's out-of-memory killer while several layouts ran
        at once, each router taking 12 to 16 GB, and that of
        ``sgn_block_seq`` was stopped by hand for the same reason. The engine
-       and ``sgn_lock_track`` were being routed again, one beside the other,
-       when this list was written. The other units were not run.
+       was being routed again, alone, when this list was written. The other units were not run.
        The first detailed-routing pass of the larger units leaves thousands of
        violations (4,880 at 60 % of the engine), which makes it slow and
        memory-hungry. The cause was not investigated.
