@@ -169,8 +169,9 @@ built and its tests pass.
    * - Unit layouts
      - ``make pnr`` has not yet run to the end. Of its 32 units, these were
        laid out with the final configuration and constraints and passed every
-       sign-off check: ``sgn_lock_cn0`` (7,395 cells after synthesis, worst
-       setup slack +568.8 ps, worst hold slack +23.5 ps),
+       sign-off check: ``sgn_corr_engine`` (40,576 cells and 13 macros after
+       synthesis, worst setup slack +562.0 ps, worst hold slack +21.0 ps),
+       ``sgn_lock_cn0`` (7,395 cells, +568.8 ps, +23.5 ps),
        ``sgn_lock_track`` (15,867 cells, +175.5 ps, +13.2 ps),
        ``sgn_acq_resampler`` (4,752 cells, +901.7 ps, +19.2 ps) and
        ``sgn_acq_codegen`` (2,488 cells, +404.5 ps, +39.8 ps). These passed with an earlier version of
@@ -181,8 +182,9 @@ built and its tests pass.
        ``sgn_meas_latch``, ``sgn_acq_ctrl`` and ``sgn_corr_engine`` was
        ended by the kernel's out-of-memory killer while several layouts ran
        at once, each router taking 12 to 16 GB, and that of
-       ``sgn_block_seq`` was stopped by hand for the same reason. The engine
-       was being routed again, alone, when this list was written. The other units were not run.
+       ``sgn_block_seq`` was stopped by hand for the same reason. Routed alone,
+       the engine then passed, with a detailed router that took 67 minutes
+       and 16.4 GB. The other units were not run.
        The first detailed-routing pass of the larger units leaves thousands of
        violations (4,880 at 60 % of the engine), which makes it slow and
        memory-hungry. The cause was not investigated.
@@ -218,7 +220,8 @@ built and its tests pass.
      - The minimum output delay of -5 % of the processing period asks the
        unit to hold every output 136 ps after the clock at its registers, so
        about 100 ps of hold delay goes onto every output. The engine took 712
-       hold buffers at clock tree synthesis.
+       hold buffers at clock tree synthesis, and its final netlist holds 3,913
+       ``HBnxp67`` cells.
      - none
    * - Netlist replay from X
      - ``make gls`` replays ``ev_seq_hold`` (51,027 processing cycles) on
