@@ -62,8 +62,8 @@ export PLACE_DENSITY = 0.55
 export HOLD_SLACK_MARGIN = 30
 
 # The platform keeps every cell of half or third drive out of use, which
-# takes its hold buffers (HB1xp67 to HB4xp67) with it. They are let back in,
-# because every output needs about 100 ps of hold delay and one BUFx2 gives
+# takes its hold buffers (HB1xp67 to HB4xp67) with it. They are let back in
+# after synthesis, because every output needs about 100 ps of hold delay and one BUFx2 gives
 # only a tenth of that at the fast corner. The rest of the list is the
 # platform's.
 SGN_WEAK_CELLS = A2O1A1Ixp33 A2O1A1O1Ixp25 AOI211xp5 AOI21xp33 AOI21xp5 AOI221xp5 \
@@ -76,6 +76,10 @@ SGN_WEAK_CELLS = A2O1A1Ixp33 A2O1A1O1Ixp25 AOI211xp5 AOI21xp33 AOI21xp5 AOI221xp
 	OAI321xp33 OAI322xp33 OAI32xp33 OAI331xp33 OAI332xp33 OAI333xp33 OAI33xp33 \
 	XNOR2xp5 XOR2xp5
 override export DONT_USE_CELLS = $(addsuffix _ASAP7*,$(SGN_WEAK_CELLS)) SDF* ICG*
+
+# Synthesis keeps the hold buffers out, because it would otherwise take them
+# as slow fan-out buffers on timing paths.
+do-yosys-canonicalize do-yosys: override DONT_USE_CELLS += HB1xp67_ASAP7* HB2xp67_ASAP7* HB3xp67_ASAP7* HB4xp67_ASAP7*
 
 # UNIT LAYOUTS
 # A unit whose area is mostly tall memory macros gets a lower utilization, so
