@@ -167,27 +167,31 @@ built and its tests pass.
        flip-flops.
      - none
    * - Unit layouts
-     - ``make pnr`` has not yet run to the end. Of its 32 units, these were
-       laid out with the final configuration and constraints and passed every
-       sign-off check: ``sgn_corr_engine`` (40,576 cells and 13 macros after
-       synthesis, worst setup slack +562.0 ps, worst hold slack +21.0 ps),
+     - ``make pnr`` has not yet run to the end, so it is not known to pass.
+       Of its 32 units, these passed every sign-off check with the final
+       configuration and constraints: ``sgn_fe_capture`` (76 cells after
+       synthesis, worst setup slack +10,904.7 ps, worst hold slack +25.0 ps)
+       and ``sgn_cdc_fifo`` (2,407 cells, +752.2 ps, +23.3 ps). These passed
+       with the same constraints but with a synthesis that could still use
+       the hold buffers as fan-out buffers, and were not run again:
+       ``sgn_corr_engine`` (40,576 cells and 13 macros, +562.0 ps,
+       +21.0 ps), ``sgn_lock_track`` (15,867 cells, +175.5 ps, +13.2 ps),
        ``sgn_lock_cn0`` (7,395 cells, +568.8 ps, +23.5 ps),
-       ``sgn_lock_track`` (15,867 cells, +175.5 ps, +13.2 ps),
        ``sgn_acq_resampler`` (4,752 cells, +901.7 ps, +19.2 ps) and
-       ``sgn_acq_codegen`` (2,488 cells, +404.5 ps, +39.8 ps). These passed with an earlier version of
-       the constraints, which timed the ports against the clock port and kept
-       the hold buffers out of use, and were not run again:
-       ``sgn_fe_capture``, ``sgn_cdc_fifo``, ``sgn_sample_cond`` and
-       ``sgn_cmd_arbiter``. The detailed routing of ``sgn_tlp``, ``sgn_regs``,
-       ``sgn_meas_latch``, ``sgn_acq_ctrl`` and ``sgn_corr_engine`` was
-       ended by the kernel's out-of-memory killer while several layouts ran
-       at once, each router taking 12 to 16 GB, and that of
-       ``sgn_block_seq`` was stopped by hand for the same reason. Routed alone,
-       the engine then passed, with a detailed router that took 67 minutes
-       and 16.4 GB. The other units were not run.
-       The first detailed-routing pass of the larger units leaves thousands of
-       violations (4,880 at 60 % of the engine), which makes it slow and
-       memory-hungry. The cause was not investigated.
+       ``sgn_acq_codegen`` (2,488 cells, +404.5 ps, +39.8 ps).
+       ``sgn_sample_cond`` and ``sgn_cmd_arbiter`` passed only with an
+       earlier version of the constraints, which timed the ports against the
+       clock port and kept the hold buffers out of use. The detailed routing
+       of ``sgn_tlp``, ``sgn_regs``, ``sgn_meas_latch``, ``sgn_acq_ctrl`` and
+       the first ``sgn_corr_engine`` run was ended by the kernel's
+       out-of-memory killer while several layouts ran at once, each router
+       taking 12 to 16 GB, and that of ``sgn_block_seq`` was stopped by hand
+       for the same reason. Routed alone, the engine then passed, with a
+       detailed router that took 67 minutes and 16.4 GB. The other units
+       were not run. The first detailed-routing pass of the larger units
+       leaves thousands of violations (10,948 after the engine's first
+       pass), which makes it slow and memory-hungry. The cause was not
+       investigated.
      - none
    * - Parts of the block that are not laid out
      - The connecting logic of ``sgn_top`` and ``sgn_corr_array`` and the
