@@ -254,9 +254,15 @@ built and its tests pass.
        timing-tlp``) and the acquisition engine
        +386.1 ps (``make timing-acq``), the lock monitor +1,012.9 ps (``make
        timing-lock``) and the sequencer +583.1 ps (``make timing-recovery``),
-       whose port paths rely on the unit constraint's budgets. Hold, the
-       fast corner, placement and
-       routing of the whole block were not timed.
+       whose port paths rely on the unit constraint's budgets. These unit
+       figures and the whole-block figure were measured with the earlier
+       unit configurations and constraint files, before they were merged
+       into ``syn/config.mk`` and ``syn/constraint.sdc``. With the merged
+       files, before synthesis kept the hold buffers out, the engine gave
+       40,576 cells and +707.2 ps, the acquisition engine 177,834 cells and
+       +301.2 ps, and the loop processor +115.5 ps on a path through seven
+       hold buffers used as fan-out buffers. Hold, the fast corner,
+       placement and routing of the whole block were not timed.
      - none
    * - Generation group in flip-flops
      - Four command groups of each engine share a macro-backed row, written
