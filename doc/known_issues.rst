@@ -172,14 +172,15 @@ built and its tests pass.
        configuration and constraints: ``sgn_fe_capture`` (76 cells after
        synthesis, worst setup slack +10,904.7 ps, worst hold slack +25.0 ps),
        ``sgn_cdc_fifo`` (2,407 cells, +752.2 ps, +23.3 ps), ``sgn_lock_cn0``
-       (7,396 cells, +499.8 ps, +18.4 ps) and ``sgn_acq_codegen`` (2,489
-       cells, +386.1 ps, +42.8 ps). These passed
+       (7,396 cells, +499.8 ps, +18.4 ps), ``sgn_acq_codegen`` (2,489
+       cells, +386.1 ps, +42.8 ps), ``sgn_acq_resampler`` (4,753 cells,
+       +933.6 ps, +21.9 ps) and ``sgn_sample_cond`` (10,484 cells,
+       +961.8 ps, +19.2 ps). These passed
        with the same constraints but with a synthesis that could still use
        the hold buffers as fan-out buffers, and were not run again:
        ``sgn_corr_engine`` (40,576 cells and 13 macros, +562.0 ps,
-       +21.0 ps), ``sgn_lock_track`` (15,867 cells, +175.5 ps, +13.2 ps)
-       and ``sgn_acq_resampler`` (4,752 cells, +901.7 ps, +19.2 ps).
-       ``sgn_sample_cond`` and ``sgn_cmd_arbiter`` passed only with an
+       +21.0 ps) and ``sgn_lock_track`` (15,867 cells, +175.5 ps,
+       +13.2 ps). ``sgn_cmd_arbiter`` passed only with an
        earlier version of the constraints, which timed the ports against the
        clock port and kept the hold buffers out of use. The detailed routing
        of ``sgn_tlp``, ``sgn_regs``, ``sgn_meas_latch``, ``sgn_acq_ctrl`` and

@@ -210,7 +210,7 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | lock monitor after synthesis, slow corner | 118,075 cells, 18,356 flip-flops, 14 macros, worst slack +1,012.9 ps | `make timing-lock` |
 | recovery sequencer after synthesis, slow corner | 88,960 cells, 12,717 flip-flops, 1 macro, worst slack +583.1 ps | `make timing-recovery` |
 | whole block after synthesis, slow corner, data pins only | 1,010,274 cells, 151,821 flip-flops, 219 macros; worst setup slack +122.4 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
-| unit layouts through sign-off, slow and fast corners | `sgn_corr_engine` (40,576 cells, 13 macros) setup +562.0 ps and hold +21.0 ps, `sgn_lock_track` +175.5 ps and +13.2 ps, `sgn_lock_cn0` +499.8 ps and +18.4 ps, `sgn_cdc_fifo` +752.2 ps and +23.3 ps, and three smaller units, each with no DRC error and no unrouted net; the other units not yet through, and the engine, `sgn_lock_track` and `sgn_acq_resampler` not run again after the last synthesis setting, see Known issues | `make pnr` (these units alone) |
+| unit layouts through sign-off, slow and fast corners | `sgn_corr_engine` (40,576 cells, 13 macros) setup +562.0 ps and hold +21.0 ps, `sgn_lock_track` +175.5 ps and +13.2 ps, `sgn_lock_cn0` +499.8 ps and +18.4 ps, `sgn_sample_cond` +961.8 ps and +19.2 ps, `sgn_cdc_fifo` +752.2 ps and +23.3 ps, and three smaller units, each with no DRC error and no unrouted net; the other units not yet through, and the engine and `sgn_lock_track` not run again after the last synthesis setting, see Known issues | `make pnr` (these units alone) |
 | sample FIFO crossing after synthesis, ideal clocks, 2,715 ps max delay | +2,355.3 ps over 32 endpoints from `fe_clk` to `clk`, +2,558.2 ps over 6 endpoints from `clk` to `fe_clk` | `make timing` |
 | event records, held writer and lost dumps | every event written or counted in its own queue's counter, no `REC_DROP` and no sequence gap: 32 stall and time-lost events under a held memory side, every lost dump raising its own `EV_DUMP_LOST` with one or two losses per engine at a time, and the 18 events of a lock stall on eight channels | `make test-top_ev_seq_hold`, `test-top_ev_dump_lost`, `test-top_ev_dump_pair`, `test-top_ev_recovery`, `test-top_ev_recovery_slow` |
 | sample FIFO gate netlist from X in Icarus | every control output known after each reset alone and both together, no entry replayed | `make test-cdc_fifo_x` |
