@@ -180,6 +180,7 @@ PNR_UNITS ?= \
 	sgn_fft_stage_6 sgn_fft_stage_4 sgn_fft_stage_2 \
 	sgn_acq_xcorr sgn_acq_accum sgn_acq_peak sgn_acq_ctrl \
 	sgn_lock_xcorr sgn_lock_array sgn_lock_track sgn_lock_cn0 sgn_lock_secsync \
+	sgn_tlp_mul sgn_lock_mon \
 	sgn_recovery_seq \
 	sgn_regs sgn_meas_latch sgn_rec_writer
 PNR_JOBS ?= 1

@@ -40,15 +40,45 @@ export SYNTH_MEMORY_MAX_BITS = 118784
 # flops.
 SGN_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(SGN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(SGN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+SGN_MACRO_LIBS = $(foreach macro,$(SGN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LIBS = $(SGN_MACRO_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# HARD MACROS
+# In make pnr, a parent unit is laid out with the units of its SGN_BLOCKS
+# list as hard macros, each from the abstract of its own layout in the make
+# pnr build folder SGN_PNR_BUILD. Synthesis keeps them as black boxes
+# because their slow-corner models are among the liberty files it reads.
+SGN_BLOCKS_sgn_lock_mon = sgn_lock_xcorr sgn_lock_array sgn_lock_track sgn_lock_cn0 sgn_lock_secsync sgn_tlp_mul
+SGN_BLOCKS = $(if $(filter 1,$(SGN_PNR)),$(SGN_BLOCKS_$(SGN_UNIT)))
+ifneq ($(SGN_BLOCKS),)
+ifeq ($(SGN_PNR_BUILD),)
+$(error SGN_PNR_BUILD must name the make pnr build folder that holds the layouts of $(SGN_BLOCKS))
+endif
+sgn_block_results = $(SGN_PNR_BUILD)/$(1)/orfs/results/$(PLATFORM)/$(1)/base
+export ADDITIONAL_LEFS += $(foreach block,$(SGN_BLOCKS),$(call sgn_block_results,$(block))/$(block).lef)
+SGN_BLOCK_WC_LIBS = $(foreach block,$(SGN_BLOCKS),$(call sgn_block_results,$(block))/$(block)_WC.lib)
+SGN_BLOCK_BC_LIBS = $(foreach block,$(SGN_BLOCKS),$(call sgn_block_results,$(block))/$(block)_BC.lib)
+export ADDITIONAL_LIBS += $(SGN_BLOCK_WC_LIBS)
+export ADDITIONAL_GDS = $(foreach block,$(SGN_BLOCKS),$(call sgn_block_results,$(block))/6_final.gds)
+export PDN_TCL = $(REPO_ROOT)/syn/pdn_blocks.tcl
+endif
+
+# A block routes on M6 at most. Its abstract covers every layer it has a shape
+# on, and the parent's M7 stripes must cross it to reach its M6 power pins.
+SGN_ALL_BLOCKS = $(foreach list,$(filter SGN_BLOCKS_%,$(.VARIABLES)),$($(list)))
+ifeq ($(SGN_PNR),1)
+ifneq ($(filter $(SGN_UNIT),$(SGN_ALL_BLOCKS)),)
+export MAX_ROUTING_LAYER = M6
+endif
+endif
 
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(SGN_MACRO_LIBS) $(SGN_BLOCK_WC_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(SGN_MACRO_LIBS) $(SGN_BLOCK_BC_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
@@ -95,6 +125,9 @@ export CORE_UTILIZATION = 12
 endif
 ifeq ($(SGN_UNIT),sgn_dump_collect)
 export CORE_UTILIZATION = 15
+endif
+ifeq ($(SGN_UNIT),sgn_lock_xcorr)
+export CORE_UTILIZATION = 25
 endif
 
 # The smallest unit gets a fixed die, because its outputs need hold buffers
