@@ -173,7 +173,7 @@ timing:
 # 45,000 cells took 12 to 16 GB, and two of them at once ran out of memory.
 PNR_UNITS ?= \
 	sgn_fe_capture sgn_cdc_fifo sgn_sample_cond sgn_block_seq \
-	sgn_cmd_arbiter sgn_corr_engine sgn_code_ram sgn_dump_collect \
+	sgn_cmd_arbiter sgn_corr_engine sgn_code_ram sgn_corr_array sgn_dump_collect \
 	sgn_tlp \
 	sgn_acq_capture sgn_acq_resampler sgn_acq_codegen \
 	sgn_fft_stage_14 sgn_fft_stage_12 sgn_fft_stage_10 sgn_fft_stage_8 \

@@ -51,6 +51,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # pnr build folder SGN_PNR_BUILD. Synthesis keeps them as black boxes
 # because their slow-corner models are among the liberty files it reads.
 SGN_BLOCKS_sgn_lock_mon = sgn_lock_xcorr sgn_lock_array sgn_lock_track sgn_lock_cn0 sgn_lock_secsync sgn_tlp_mul
+SGN_BLOCKS_sgn_corr_array = sgn_code_ram sgn_corr_engine
 SGN_BLOCKS = $(if $(filter 1,$(SGN_PNR)),$(SGN_BLOCKS_$(SGN_UNIT)))
 ifneq ($(SGN_BLOCKS),)
 ifeq ($(SGN_PNR_BUILD),)
