@@ -81,6 +81,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(SGN_MACRO_LIBS) $(SGN_BLOCK_WC_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(SGN_MACRO_LIBS) $(SGN_BLOCK_BC_LIBS)
 
+# SIGN-OFF
+# The finish stage reports the slack of each corner and any untimed logic for
+# syn/signoff_check.py.
+export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/signoff_report.tcl
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

@@ -22,11 +22,23 @@ PERIOD_TOLERANCE = 0.01
 # A port delay must be in the one-line form that write_sdc gives it. Any other
 # command is refused, apart from those below, which set no port delay. The
 # clocks are taken from the timer instead.
-PORT_DELAY = re.compile(r"set_(input|output)_delay -?[\d.]+ -clock \[get_clocks \{\w+\}\] "
-                        r"-(min|max) -add_delay (?:-reference_pin \[get_pins \{[^\s{}]+\}\] )?"
+PORT_DELAY = re.compile(r"set_(input|output)_delay (-?[\d.]+) -clock \[get_clocks \{(\w+)\}\] "
+                        r"-(min|max) -add_delay -reference_pin \[get_pins \{[^\s{}]+\}\] "
                         r"\[get_ports \{([^\s{}]+)\}\]")
-OTHER_COMMANDS = ("current_design", "create_clock", "set_propagated_clock", "set_max_delay",
-                  "set_false_path")
+OTHER_COMMANDS = ("current_design", "create_clock", "set_propagated_clock")
+
+# The port budgets of syn/constraint.sdc as fractions of a period, by direction
+# and bound. The minimum output delay is always taken from the clk period.
+BUDGETS = {("input", "max"): 0.30, ("input", "min"): 0.05, ("output", "max"): 0.30}
+MIN_OUTPUT_BUDGET = -0.05
+DELAY_TOLERANCE = 0.01
+
+# The only exceptions syn/constraint.sdc sets are between the two clocks, a
+# one clk period bound without clock latency and a cut hold check.
+CLOCK_MAX_DELAY = re.compile(r"set_max_delay -ignore_clock_latency -from \[get_clocks \{(\w+)\}\] "
+                             r"-to \[get_clocks \{(\w+)\}\] ([\d.]+)")
+CLOCK_FALSE_HOLD = re.compile(r"set_false_path -hold -from \[get_clocks \{(\w+)\}\] "
+                              r"-to \[get_clocks \{(\w+)\}\]")
 
 # The final database is read again, because the flow stops on an unrouted net
 # but records no count of them.
@@ -129,14 +141,24 @@ def check_unrouted(log_dir):
 @functools.lru_cache
 def read_constraints(log_dir):
     sdc = results_file(log_dir, "6_final.sdc")
-    delays = set()
+    delays = {}
+    exceptions = []
     for line in sdc.read_text().replace("\\\n", " ").splitlines():
-        line = line.strip()
+        line = " ".join(line.split())
         if not line or line.startswith("#"):
             continue
         match = PORT_DELAY.fullmatch(line)
         if match:
-            delays.add(match.groups())
+            direction, value, clock, bound, port = match.groups()
+            delays.setdefault((direction, bound, port), []).append((clock, float(value)))
+            continue
+        match = CLOCK_MAX_DELAY.fullmatch(line) or CLOCK_FALSE_HOLD.fullmatch(line)
+        if match:
+            exceptions.append(line)
+            source, target = match.group(1), match.group(2)
+            period = float(match.group(3)) if match.re is CLOCK_MAX_DELAY else CLOCKS["clk"][1]
+            if {source, target} != set(CLOCKS) or abs(period - CLOCKS["clk"][1]) > DELAY_TOLERANCE:
+                raise ValueError(f"timing exception '{line[:100]}' in {sdc} is not one of the clock crossing")
         elif line.split()[0] not in OTHER_COMMANDS:
             raise ValueError(f"cannot read '{line[:100]}' in {sdc}")
 
@@ -154,6 +176,17 @@ def read_constraints(log_dir):
     inputs = re.findall(r"^input (\S+)$", output, re.MULTILINE)
     outputs = re.findall(r"^output (\S+)$", output, re.MULTILINE)
     return clocks, inputs, outputs, delays
+
+
+def expected_delay(direction, bound, port, clocks):
+    # The sample clock owns the FIFO write side and the front-end inputs.
+    sample = "fe_clk" in clocks and (
+        (direction == "input" and (port.startswith("i_fe_") or port.startswith("i_wr_")))
+        or (direction == "output" and port.startswith("o_wr_")))
+    clock = "fe_clk" if sample else "clk"
+    if (direction, bound) == ("output", "min"):
+        return clock, MIN_OUTPUT_BUDGET * CLOCKS["clk"][1]
+    return clock, BUDGETS[(direction, bound)] * CLOCKS[clock][1]
 
 
 def describe_clocks(clocks):
@@ -179,42 +212,84 @@ def check_clocks(log_dir):
 
 
 def check_port_delays(log_dir):
-    _, inputs, outputs, delays = read_constraints(log_dir)
+    clocks, inputs, outputs, delays = read_constraints(log_dir)
     clock_ports = {port for ports, _ in CLOCKS.values() for port in ports}
     data_inputs = [port for port in inputs if port not in clock_ports]
-    missing = [f"-{bound} {direction} delay on {port}"
-               for direction, ports in (("input", data_inputs), ("output", outputs))
-               for port in ports
-               for bound in ("min", "max")
-               if (direction, bound, port) not in delays]
+    missing = []
+    for direction, ports in (("input", data_inputs), ("output", outputs)):
+        for port in ports:
+            for bound in ("min", "max"):
+                clock, value = expected_delay(direction, bound, port, clocks)
+                found = delays.get((direction, bound, port), [])
+                if len(found) != 1 or found[0][0] != clock or abs(found[0][1] - value) > DELAY_TOLERANCE:
+                    given = " ".join(f"{name} {delay}" for name, delay in found) or "none"
+                    missing.append(f"-{bound} {direction} delay on {port} ({given},"
+                                   f" the budget is {clock} {value:.2f})")
     if missing:
         more = f" and {len(missing) - 3} more" if len(missing) > 3 else ""
-        return f"no {', '.join(missing[:3])}{more}", False
+        return f"no budget {', '.join(missing[:3])}{more}", False
     return f"-min and -max on {len(data_inputs)} inputs and {len(outputs)} outputs", True
 
 
-def corners_loaded(log_dir):
-    # The finish stage logs one read_liberty command per corner and library.
+def report_lines(log_dir, pattern):
     path = log_dir / "6_report.log"
     try:
         text = path.read_text()
     except OSError as error:
         raise ValueError(f"cannot read {path} ({error})") from None
-    return set(re.findall(r"^read_liberty -corner (\S+) ", text, re.MULTILINE)), path
+    return re.findall(pattern, text, re.MULTILINE), path
+
+
+def check_libraries(log_dir):
+    # Every library read at the slow corner needs its fast twin: the
+    # standard cells SS against FF, and a block's _WC model against _BC. The
+    # memory macros have a single characterization, read at both corners.
+    found, path = report_lines(log_dir, r"^read_liberty -corner (\S+) (\S+)$")
+    libraries = {corner: {Path(name).name for c, name in found if c == corner} for corner, _ in CORNERS}
+    missing = []
+    for name in sorted(libraries["WC"]):
+        if "_SS_" in name:
+            twin_ok = name.replace("_SS_", "_FF_") in libraries["BC"]
+        elif name.endswith("_WC.lib"):
+            twin_ok = name[:-len("_WC.lib")] + "_BC.lib" in libraries["BC"]
+        else:
+            twin_ok = name in libraries["BC"]
+        if not twin_ok:
+            missing.append(name)
+    if not libraries["WC"] or not libraries["BC"]:
+        raise ValueError(f"{path} shows no liberty read for one of the corners")
+    if missing:
+        return f"no fast corner model for {', '.join(missing[:3])}", False
+    return f"{len(libraries['WC'])} slow and {len(libraries['BC'])} fast libraries", True
+
+
+def check_extraction(log_dir):
+    found, path = report_lines(log_dir, r"^\[INFO RCX-0045\] Extract (\d+) nets")
+    fallback, _ = report_lines(log_dir, r"^Falling back to global route-based estimates")
+    if fallback or not found:
+        raise ValueError(f"{path} shows no extraction of the routed nets")
+    return f"{found[-1]} nets extracted", True
+
+
+def check_untimed(log_dir):
+    found, path = report_lines(log_dir, r"^signoff check_setup (\w+)$")
+    if len(found) != 1:
+        raise ValueError(f"{path} has no check_setup result from syn/signoff_report.tcl")
+    return found[0], found[0] == "clean"
 
 
 def check_slack(log_dir, check, corner):
-    # This ORFS version writes one worst slack per check, taken over every
-    # corner of the finish stage, and no figure per corner. A corner meets
-    # the check if the finish stage timed it and the worst of all corners is
-    # not negative.
     key = f"finish__timing__{check}__ws"
-    slack = read_metric(log_dir, "6_report.json", key)
-    loaded, path = corners_loaded(log_dir)
-    if corner not in loaded:
-        raise ValueError(f"{path} shows no liberty read for corner {corner}"
-                         f" (corners read: {' '.join(sorted(loaded)) or 'none'})")
-    return f"at least {slack} ps ({key}, the worst of {' and '.join(sorted(loaded))})", slack >= 0
+    worst = read_metric(log_dir, "6_report.json", key)
+    found, path = report_lines(log_dir, rf"^signoff slack {corner} {check} (\S+)$")
+    if len(found) != 1:
+        raise ValueError(f"{path} has no {check} slack at {corner} from syn/signoff_report.tcl")
+    if found[0] == "none":
+        return "no timed path", False
+    slack = float(found[0])
+    if not math.isfinite(slack):
+        raise ValueError(f"{check} slack at {corner} in {path} is {found[0]}")
+    return f"{slack} ps (worst of every corner {worst} ps)", slack >= 0 and worst >= 0
 
 
 def main():
@@ -227,6 +302,9 @@ def main():
         ("unrouted nets", lambda: check_unrouted(log_dir)),
         ("clocks", lambda: check_clocks(log_dir)),
         ("port delays", lambda: check_port_delays(log_dir)),
+        ("corner libraries", lambda: check_libraries(log_dir)),
+        ("parasitics", lambda: check_extraction(log_dir)),
+        ("untimed logic", lambda: check_untimed(log_dir)),
     ]
     for corner, speed in CORNERS:
         for check in ("setup", "hold"):
