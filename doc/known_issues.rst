@@ -167,59 +167,76 @@ built and its tests pass.
        flip-flops.
      - none
    * - Unit layouts
-     - ``make pnr`` has not yet run to the end, so it is not known to pass.
-       Of its 32 units, these passed every sign-off check with the final
-       configuration and constraints: ``sgn_fe_capture`` (76 cells after
-       synthesis, worst setup slack +10,904.7 ps, worst hold slack +25.0 ps),
-       ``sgn_cdc_fifo`` (2,407 cells, +752.2 ps, +23.3 ps), ``sgn_lock_cn0``
-       (7,396 cells, +499.8 ps, +18.4 ps), ``sgn_acq_codegen`` (2,489
-       cells, +386.1 ps, +42.8 ps), ``sgn_acq_resampler`` (4,753 cells,
-       +933.6 ps, +21.9 ps) and ``sgn_sample_cond`` (10,484 cells,
-       +961.8 ps, +19.2 ps). These passed
-       with the same constraints but with a synthesis that could still use
-       the hold buffers as fan-out buffers, and were not run again:
-       ``sgn_corr_engine`` (40,576 cells and 13 macros, +562.0 ps,
-       +21.0 ps) and ``sgn_lock_track`` (15,867 cells, +175.5 ps,
-       +13.2 ps). ``sgn_cmd_arbiter`` passed only with an
-       earlier version of the constraints, which timed the ports against the
-       clock port and kept the hold buffers out of use. The detailed routing
-       of ``sgn_tlp``, ``sgn_regs``, ``sgn_meas_latch``, ``sgn_acq_ctrl`` and
-       the first ``sgn_corr_engine`` run was ended by the kernel's
-       out-of-memory killer while several layouts ran at once, each router
-       taking 12 to 16 GB, and that of ``sgn_block_seq`` was stopped by hand
-       for the same reason. Routed alone, the engine then passed, with a
-       detailed router that took 67 minutes and 16.4 GB. The other units
-       were not run. The first detailed-routing pass of the larger units
-       leaves thousands of violations (10,948 after the engine's first
-       pass), which makes it slow and memory-hungry. The cause was not
-       investigated.
-     - none
-   * - Parts of the block that are not laid out
-     - The connecting logic of ``sgn_top`` and ``sgn_corr_array`` and the
-       glue of ``sgn_acq`` (10 cells after synthesis) and ``sgn_fft_r22``
-       (172 cells) are in no unit layout. Nor is the lock monitor's own logic,
-       about 24,000 cells with the action queue and state RAM macros, because
-       a reduced-size lock monitor is larger than the full one (its channel
-       RAMs turn into flip-flops). Laying it out with its five sub-units as
-       abstracts from their own layouts, as the flow's block mechanism does,
-       worked on a small example outside the project and was not finished on
-       the lock monitor. The loop processor and the recovery sequencer are
-       laid out with six channels, so their channel read multiplexers are
-       6:1 instead of 60:1 and are timed at full size only after synthesis
-       (``make timing-tlp``, ``make timing-recovery``). The flat layout of the
-       whole block, which stopped in detailed placement (DPL-0036) with engine
-       command-RAM macros not legalized, is no longer run and its cause was
+     - ``make pnr`` has not yet run to the end, so it is not known to pass,
+       and it fails as things stand because ``sgn_corr_array`` does not
+       synthesize (next row). Of its 34 units, these passed every sign-off
+       check with the final configuration, constraints and check: the engine
+       ``sgn_corr_engine`` (40,579 cells after synthesis, 13 macros, worst
+       setup slack +539.6 ps at WC, worst hold slack +15.9 ps at BC),
+       ``sgn_tlp`` at reduced size (62,769 cells, +415.4 ps, +0.6 ps),
+       ``sgn_fft_stage_2`` (2,353 cells, +1,047.4 ps, +48.2 ps),
+       ``sgn_fft_stage_4`` (10,846 cells, +564.9 ps, +30.4 ps),
+       ``sgn_lock_cn0`` (7,396 cells, +498.3 ps, +19.1 ps) and
+       ``sgn_tlp_mul`` (5,474 cells, +1,257.0 ps, +32.0 ps). These layouts
+       finished before the sign-off check gained its per-corner slack and
+       untimed-logic report, so only their final report was run again with
+       it, on the same routed database. ``sgn_fft_stage_6`` (14,827 cells),
+       ``sgn_lock_secsync`` (14,269 cells) and ``sgn_code_ram`` (630 cells)
+       passed the check as it stood before that report was added, and were
+       not checked again. ``sgn_fe_capture``, ``sgn_cdc_fifo``,
+       ``sgn_sample_cond``, ``sgn_acq_codegen`` and ``sgn_acq_resampler``
+       passed with an earlier synthesis setting and sign-off check and were
+       not run again. The detailed router of ``sgn_regs`` (28,439 cells)
+       took 21 GB and still had 9,676 violations at 40 % of its first pass
+       after 30 minutes, and was stopped. Started beside it, the runs of
+       ``sgn_fft_stage_8`` to ``sgn_fft_stage_14``, ``sgn_lock_xcorr``,
+       ``sgn_lock_array``, ``sgn_acq_peak``, ``sgn_acq_capture``,
+       ``sgn_acq_xcorr``, ``sgn_acq_accum`` and ``sgn_rec_writer`` were
+       stopped to keep memory for the engine's router, so these units have
+       no result. ``sgn_meas_latch``, ``sgn_acq_ctrl``, ``sgn_block_seq``,
+       ``sgn_lock_track``, ``sgn_dump_collect``, ``sgn_cmd_arbiter``,
+       ``sgn_recovery_seq`` and ``sgn_lock_mon`` were not run with the final
+       configuration. The first detailed-routing pass of the larger units
+       leaves thousands of violations (11,450 after the engine's first
+       pass), which makes the router slow and memory-hungry. The cause was
        not investigated.
      - none
+   * - Parts of the block that are not laid out
+     - The lock monitor and the correlator array are laid out as parents,
+       with their sub-units as hard macros from the abstracts of those
+       sub-units' own layouts, so that their own logic is laid out too. The
+       parent ``sgn_corr_array`` fails in synthesis, because the engine
+       instance passes a parameter (``CH_AW``) that the black box read from
+       the engine's timing model does not have. ``sgn_lock_mon`` was not run
+       as a parent at all. The connecting logic of ``sgn_top`` (combinational
+       only) and the glue of ``sgn_acq`` (10 cells after synthesis) and
+       ``sgn_fft_r22`` (172 cells) are in no layout. The loop processor and
+       the recovery sequencer are laid out with six channels, so their
+       channel read multiplexers are 6:1 instead of 60:1 and are timed at
+       full size only after synthesis (``make timing-tlp``,
+       ``make timing-recovery``). The flat layout of the whole block, which
+       stopped in detailed placement (DPL-0036) with engine command-RAM
+       macros not legalized, is no longer run and its cause was not
+       investigated.
+     - none
    * - Sign-off check limits
-     - ``syn/signoff_check.py`` takes setup and hold over both corners
-       together, because this version of the flow writes no slack per
-       corner. It checks that the WC and BC libraries were both loaded and
-       that the worst slack over them is not negative, so it reports only the
-       worse corner's figure. It accepts ``set_max_delay`` and
-       ``set_false_path`` lines in the final constraints without checking
-       them, and checks that every port has a minimum and a maximum delay but
-       not their values.
+     - ``syn/signoff_check.py`` reads the worst setup and hold slack of each
+       corner from ``syn/signoff_report.tcl``, which the flow runs after its
+       final report, and fails if a corner has no figure, a register or
+       endpoint is untimed, extraction fell back to estimates, a slow library
+       lacks its fast twin, a port delay differs from the budget of
+       ``syn/constraint.sdc``, or a timing exception other than the two
+       clock-crossing ones appears. Its limits: the memory macros have one
+       timing library, which is read at both corners, so memory hold at BC
+       uses slow-corner figures. A block's timing model, as the flow writes
+       it, carries maximum delays only, so hold at a parent on paths from a
+       block output is optimistic by the block's clock-to-output spread, which
+       is not measured. A net counts as routed if it has any wire, so a
+       partly routed net would not be caught by that count. A parent takes a
+       block's pass from an earlier run in the same build folder without
+       checking that it was made from the present sources, which is safe
+       only when the whole unit list is laid out again, as plain
+       ``make pnr`` does.
      - none
    * - Output hold budget
      - The minimum output delay of -5 % of the processing period asks the

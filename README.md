@@ -150,17 +150,19 @@ alone through the stock OpenROAD flow and then checked by
 `syn/signoff_check.py`: no router DRC error, every signal net routed, `clk`
 at 2,715 ps and `fe_clk` at 16,292 ps on the unit's clock ports and no other
 clock, a minimum and a maximum delay on every other port, and no negative
-setup or hold slack with both the WC and the BC corner loaded. `make pnr`
+setup or hold slack at the WC or the BC corner, each corner reported on its
+own by `syn/signoff_report.tcl`, with no untimed logic and every port delay
+at its budget. `make pnr`
 fails if any unit fails. It runs one unit at a time (`PNR_JOBS`), because the
 detailed router of a large unit took 12 to 16 GB.
 
 | block | units laid out |
 |---|---|
 | sample interface | `sgn_fe_capture`, `sgn_cdc_fifo`, `sgn_sample_cond`, `sgn_block_seq` |
-| correlator array | `sgn_cmd_arbiter`, `sgn_corr_engine` (one of the ten identical engines), `sgn_code_ram`, `sgn_dump_collect` |
+| correlator array | `sgn_cmd_arbiter`, `sgn_corr_engine` (one of the ten identical engines), `sgn_code_ram`, `sgn_corr_array` (its own registers, with the code RAM and ten engines as hard macros), `sgn_dump_collect` |
 | loop processor | `sgn_tlp`, with one engine's six channels |
 | acquisition engine | `sgn_acq_capture`, `sgn_acq_resampler`, `sgn_acq_codegen`, the seven FFT stages (`sgn_fft_stage_N` for block length 2^N), `sgn_acq_xcorr`, `sgn_acq_accum`, `sgn_acq_peak`, `sgn_acq_ctrl` |
-| lock monitor | `sgn_lock_xcorr`, `sgn_lock_array`, `sgn_lock_track`, `sgn_lock_cn0`, `sgn_lock_secsync` |
+| lock monitor | `sgn_lock_xcorr`, `sgn_lock_array`, `sgn_lock_track`, `sgn_lock_cn0`, `sgn_lock_secsync`, `sgn_tlp_mul`, `sgn_lock_mon` (its own logic, with those six as hard macros) |
 | recovery sequencer | `sgn_recovery_seq`, with one engine's six channels |
 | host interface | `sgn_regs`, `sgn_meas_latch`, `sgn_rec_writer` |
 
@@ -168,10 +170,15 @@ The loop processor and the recovery sequencer are built with one engine
 (`SGN_LAYOUT_ENGINES`), because their channel registers make them 111,669 and
 88,960 cells at full size. Their datapaths keep their full width. Reduced
 sizes do not help the lock monitor, whose small channel RAMs then fall below
-the macro threshold and turn into flip-flops, so it is laid out by its five
-sub-units. Not laid out at all are the connecting logic of `sgn_top`,
-`sgn_corr_array`, `sgn_acq` and `sgn_fft_r22` and the lock monitor's own
-logic (about 24,000 cells), see Known issues.
+the macro threshold and turn into flip-flops. The lock monitor and the
+correlator array are therefore laid out as parents: each sub-unit is laid out
+first, routed on M6 at most, and its abstract (LEF and one timing model per
+corner, written from its final layout) is placed as a hard macro in the
+parent, whose power grid reaches the sub-unit's M6 pins with M7 stripes
+(`syn/pdn_blocks.tcl`). `syn/pnr.sh` lays out a parent only after each of its
+sub-units has passed. The parent `sgn_corr_array` does not yet synthesize and
+`sgn_lock_mon` has not been run, and the connecting logic of `sgn_top`,
+`sgn_acq` and `sgn_fft_r22` is in no layout, see Known issues.
 
 The port delays of a unit are the block's budgets: 30 % of the period as the
 maximum and 5 % as the minimum input delay, 30 % as the maximum and -5 % of
@@ -210,7 +217,7 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | lock monitor after synthesis, slow corner | 118,075 cells, 18,356 flip-flops, 14 macros, worst slack +1,012.9 ps | `make timing-lock` |
 | recovery sequencer after synthesis, slow corner | 88,960 cells, 12,717 flip-flops, 1 macro, worst slack +583.1 ps | `make timing-recovery` |
 | whole block after synthesis, slow corner, data pins only | 1,010,274 cells, 151,821 flip-flops, 219 macros; worst setup slack +122.4 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
-| unit layouts through sign-off, slow and fast corners | `sgn_corr_engine` (40,576 cells, 13 macros) setup +562.0 ps and hold +21.0 ps, `sgn_lock_track` +175.5 ps and +13.2 ps, `sgn_lock_cn0` +499.8 ps and +18.4 ps, `sgn_sample_cond` +961.8 ps and +19.2 ps, `sgn_cdc_fifo` +752.2 ps and +23.3 ps, and three smaller units, each with no DRC error and no unrouted net; the other units not yet through, and the engine and `sgn_lock_track` not run again after the last synthesis setting, see Known issues | `make pnr` (these units alone) |
+| unit layouts through sign-off, slow and fast corners | `sgn_corr_engine` (40,579 cells, 13 macros) setup +539.6 ps at WC and hold +15.9 ps at BC, `sgn_tlp` at reduced size +415.4 ps and +0.6 ps, `sgn_lock_cn0` +498.3 ps and +19.1 ps, `sgn_fft_stage_4` +564.9 ps and +30.4 ps, and two smaller units, each with no DRC error and no unrouted net; most other units not through with the final configuration, and `make pnr` fails, see Known issues | `make pnr` (these units alone) |
 | sample FIFO crossing after synthesis, ideal clocks, 2,715 ps max delay | +2,355.3 ps over 32 endpoints from `fe_clk` to `clk`, +2,558.2 ps over 6 endpoints from `clk` to `fe_clk` | `make timing` |
 | event records, held writer and lost dumps | every event written or counted in its own queue's counter, no `REC_DROP` and no sequence gap: 32 stall and time-lost events under a held memory side, every lost dump raising its own `EV_DUMP_LOST` with one or two losses per engine at a time, and the 18 events of a lock stall on eight channels | `make test-top_ev_seq_hold`, `test-top_ev_dump_lost`, `test-top_ev_dump_pair`, `test-top_ev_recovery`, `test-top_ev_recovery_slow` |
 | sample FIFO gate netlist from X in Icarus | every control output known after each reset alone and both together, no entry replayed | `make test-cdc_fifo_x` |
