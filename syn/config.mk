@@ -118,22 +118,17 @@ override export DONT_USE_CELLS = $(addsuffix _ASAP7*,$(SGN_WEAK_CELLS)) SDF* ICG
 do-yosys-canonicalize do-yosys: override DONT_USE_CELLS += HB1xp67_ASAP7* HB2xp67_ASAP7* HB3xp67_ASAP7* HB4xp67_ASAP7*
 
 # UNIT LAYOUTS
-# A unit whose area is mostly tall memory macros gets a lower utilization, so
-# that its core is taller than a fakeram7_2048x39 column.
-ifneq ($(filter $(SGN_UNIT),sgn_code_ram),)
-export CORE_UTILIZATION = 20
-endif
-
-# Units with more ports than a die sized from their cells has pin slots on
-# its edge (about ten per micrometre) get a lower utilization.
-ifeq ($(SGN_UNIT),sgn_regs)
-export CORE_UTILIZATION = 12
-endif
-ifeq ($(SGN_UNIT),sgn_dump_collect)
-export CORE_UTILIZATION = 15
-endif
-ifeq ($(SGN_UNIT),sgn_lock_xcorr)
-export CORE_UTILIZATION = 25
+# A unit whose area is mostly tall memory macros (sgn_code_ram) gets a lower
+# utilization, so that its core is taller than a fakeram7_2048x39 column.
+# Units with more ports than a die sized from their cells has pin slots on its
+# edge (about ten per micrometre) get a lower utilization too. The 25 % of
+# sgn_lock_xcorr comes from a trial layout and has not been tried against 40 %.
+SGN_UTILIZATION_sgn_code_ram = 20
+SGN_UTILIZATION_sgn_regs = 12
+SGN_UTILIZATION_sgn_dump_collect = 15
+SGN_UTILIZATION_sgn_lock_xcorr = 25
+ifneq ($(SGN_UTILIZATION_$(SGN_UNIT)),)
+export CORE_UTILIZATION = $(SGN_UTILIZATION_$(SGN_UNIT))
 endif
 
 # The smallest unit gets a fixed die, because its outputs need hold buffers
