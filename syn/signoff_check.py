@@ -142,7 +142,6 @@ def check_unrouted(log_dir):
 def read_constraints(log_dir):
     sdc = results_file(log_dir, "6_final.sdc")
     delays = {}
-    exceptions = []
     for line in sdc.read_text().replace("\\\n", " ").splitlines():
         line = " ".join(line.split())
         if not line or line.startswith("#"):
@@ -152,12 +151,13 @@ def read_constraints(log_dir):
             direction, value, clock, bound, port = match.groups()
             delays.setdefault((direction, bound, port), []).append((clock, float(value)))
             continue
-        match = CLOCK_MAX_DELAY.fullmatch(line) or CLOCK_FALSE_HOLD.fullmatch(line)
+        max_delay = CLOCK_MAX_DELAY.fullmatch(line)
+        match = max_delay or CLOCK_FALSE_HOLD.fullmatch(line)
         if match:
-            exceptions.append(line)
-            source, target = match.group(1), match.group(2)
-            period = float(match.group(3)) if match.re is CLOCK_MAX_DELAY else CLOCKS["clk"][1]
-            if {source, target} != set(CLOCKS) or abs(period - CLOCKS["clk"][1]) > DELAY_TOLERANCE:
+            crossing = {match.group(1), match.group(2)} == set(CLOCKS)
+            if max_delay and abs(float(max_delay.group(3)) - CLOCKS["clk"][1]) > PERIOD_TOLERANCE:
+                crossing = False
+            if not crossing:
                 raise ValueError(f"timing exception '{line[:100]}' in {sdc} is not one of the clock crossing")
         elif line.split()[0] not in OTHER_COMMANDS:
             raise ValueError(f"cannot read '{line[:100]}' in {sdc}")
@@ -231,12 +231,17 @@ def check_port_delays(log_dir):
     return f"-min and -max on {len(data_inputs)} inputs and {len(outputs)} outputs", True
 
 
-def report_lines(log_dir, pattern):
+@functools.lru_cache
+def report_text(log_dir):
     path = log_dir / "6_report.log"
     try:
-        text = path.read_text()
+        return path.read_text(), path
     except OSError as error:
         raise ValueError(f"cannot read {path} ({error})") from None
+
+
+def report_lines(log_dir, pattern):
+    text, path = report_text(log_dir)
     return re.findall(pattern, text, re.MULTILINE), path
 
 
