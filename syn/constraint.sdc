@@ -87,21 +87,26 @@ if { [llength $proc_inputs] + [llength $proc_outputs] > 0 } {
   set proc_reference [sgn_reference_pin clk]
 }
 
+# A unit input is credited exactly the hold to which the unit output that
+# drives it is held. The hold a receiving flop needs does not grow with the
+# clock period, so both clocks take their minimum delays from the processing
+# period.
+set min_input_delay [expr {0.05 * $proc_period}]
+set min_output_delay [expr {-0.05 * $proc_period}]
+
 if { [llength $fe_inputs] > 0 } {
   set_input_delay -clock fe_clk -reference_pin $fe_reference -max [expr {0.30 * $fe_period}] $fe_inputs
-  set_input_delay -clock fe_clk -reference_pin $fe_reference -min [expr {0.05 * $fe_period}] $fe_inputs
+  set_input_delay -clock fe_clk -reference_pin $fe_reference -min $min_input_delay $fe_inputs
 }
-# The hold margin a receiving flop needs does not grow with the clock period,
-# so a sample-side output keeps that of the processing clock.
 if { [llength $fe_outputs] > 0 } {
   set_output_delay -clock fe_clk -reference_pin $fe_reference -max [expr {0.30 * $fe_period}] $fe_outputs
-  set_output_delay -clock fe_clk -reference_pin $fe_reference -min [expr {-0.05 * $proc_period}] $fe_outputs
+  set_output_delay -clock fe_clk -reference_pin $fe_reference -min $min_output_delay $fe_outputs
 }
 if { [llength $proc_inputs] > 0 } {
   set_input_delay -clock clk -reference_pin $proc_reference -max [expr {0.30 * $proc_period}] $proc_inputs
-  set_input_delay -clock clk -reference_pin $proc_reference -min [expr {0.05 * $proc_period}] $proc_inputs
+  set_input_delay -clock clk -reference_pin $proc_reference -min $min_input_delay $proc_inputs
 }
 if { [llength $proc_outputs] > 0 } {
   set_output_delay -clock clk -reference_pin $proc_reference -max [expr {0.30 * $proc_period}] $proc_outputs
-  set_output_delay -clock clk -reference_pin $proc_reference -min [expr {-0.05 * $proc_period}] $proc_outputs
+  set_output_delay -clock clk -reference_pin $proc_reference -min $min_output_delay $proc_outputs
 }

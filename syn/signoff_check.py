@@ -27,10 +27,12 @@ PORT_DELAY = re.compile(r"set_(input|output)_delay (-?[\d.]+) -clock \[get_clock
                         r"\[get_ports \{([^\s{}]+)\}\]")
 OTHER_COMMANDS = ("current_design", "create_clock", "set_propagated_clock")
 
-# The port budgets of syn/constraint.sdc as fractions of a period, by direction
-# and bound. The minimum output delay is always taken from the clk period.
-BUDGETS = {("input", "max"): 0.30, ("input", "min"): 0.05, ("output", "max"): 0.30}
-MIN_OUTPUT_BUDGET = -0.05
+# The port budgets of syn/constraint.sdc as fractions of a period, by direction.
+# A maximum delay is taken from the period of the port's clock, a minimum delay
+# from the clk period on either clock, so that the hold credited to an input
+# equals the hold to which the output that drives it is held.
+MAX_BUDGETS = {"input": 0.30, "output": 0.30}
+MIN_BUDGETS = {"input": 0.05, "output": -0.05}
 DELAY_TOLERANCE = 0.01
 
 # The only exceptions syn/constraint.sdc sets are between the two clocks, a
@@ -184,9 +186,9 @@ def expected_delay(direction, bound, port, clocks):
         (direction == "input" and (port.startswith("i_fe_") or port.startswith("i_wr_")))
         or (direction == "output" and port.startswith("o_wr_")))
     clock = "fe_clk" if sample else "clk"
-    if (direction, bound) == ("output", "min"):
-        return clock, MIN_OUTPUT_BUDGET * CLOCKS["clk"][1]
-    return clock, BUDGETS[(direction, bound)] * CLOCKS[clock][1]
+    if bound == "min":
+        return clock, MIN_BUDGETS[direction] * CLOCKS["clk"][1]
+    return clock, MAX_BUDGETS[direction] * CLOCKS[clock][1]
 
 
 def describe_clocks(clocks):
