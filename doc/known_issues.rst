@@ -169,7 +169,7 @@ built and its tests pass.
    * - Unit layouts
      - ``make pnr`` has not yet run to the end, so it is not known to pass,
        and it fails as things stand because ``sgn_corr_array`` does not
-       synthesize (next row). Of its 34 units, these passed every sign-off
+       synthesize (next row). Of its 35 units, these passed every sign-off
        check with the final configuration, constraints and check: the engine
        ``sgn_corr_engine`` (40,579 cells after synthesis, 13 macros, worst
        setup slack +539.6 ps at WC, worst hold slack +15.9 ps at BC),
@@ -180,10 +180,13 @@ built and its tests pass.
        ``sgn_tlp_mul`` (5,474 cells, +1,257.0 ps, +32.0 ps). These layouts
        finished before the sign-off check gained its per-corner slack and
        untimed-logic report, so only their final report was run again with
-       it, on the same routed database. ``sgn_fft_stage_6`` (14,827 cells),
-       ``sgn_lock_secsync`` (14,269 cells) and ``sgn_code_ram`` (630 cells)
-       passed the check as it stood before that report was added, and were
-       not checked again. ``sgn_fe_capture``, ``sgn_cdc_fifo``,
+       it, on the same routed database. ``sgn_fe_capture`` (76 cells,
+       +10,904.7 ps, +25.0 ps) and ``sgn_cdc_fifo`` (2,407 cells, +752.2 ps,
+       +23.3 ps) were laid out again through the whole flow with the final
+       constraints and check, and passed.
+       ``sgn_fft_stage_6`` (14,827 cells), ``sgn_lock_secsync`` (14,269
+       cells) and ``sgn_code_ram`` (630 cells) passed the check as it stood
+       before that report was added, and were not checked again.
        ``sgn_sample_cond``, ``sgn_acq_codegen`` and ``sgn_acq_resampler``
        passed with an earlier synthesis setting and sign-off check and were
        not run again. The detailed router of ``sgn_regs`` (28,439 cells)
@@ -205,10 +208,11 @@ built and its tests pass.
      - The lock monitor and the correlator array are laid out as parents,
        with their sub-units as hard macros from the abstracts of those
        sub-units' own layouts, so that their own logic is laid out too. The
-       parent ``sgn_corr_array`` fails in synthesis, because the engine
-       instance passes a parameter (``CH_AW``) that the black box read from
-       the engine's timing model does not have. ``sgn_lock_mon`` was not run
-       as a parent at all. The connecting logic of ``sgn_top`` (combinational
+       parent ``sgn_corr_array``, in its last run, failed in synthesis with
+       an error on ``CH_AW`` when the engine was read as a black box from its
+       timing model. ``CH_AW`` is a local parameter of the engine and the
+       engine instance sets no parameter, so the cause is not yet
+       understood. ``sgn_lock_mon`` was not run as a parent at all. The connecting logic of ``sgn_top`` (combinational
        only) and the glue of ``sgn_acq`` (10 cells after synthesis) and
        ``sgn_fft_r22`` (172 cells) are in no layout. The loop processor and
        the recovery sequencer are laid out with six channels, so their
@@ -237,6 +241,20 @@ built and its tests pass.
        checking that it was made from the present sources, which is safe
        only when the whole unit list is laid out again, as plain
        ``make pnr`` does.
+     - none
+   * - Setup budgets between units
+     - The maximum port delays of two units that meet do not add up. A unit
+       input is assumed to arrive 30 % of the period after the clock
+       (814.5 ps on ``clk``), while the output that drives it may arrive as
+       late as 70 % (1,900.5 ps), so a path split across two units can take
+       1.4 periods with both layouts passing. The same holds on the sample
+       clock and for the sample FIFO's read data, whose crossing bound of
+       one period is checked inside the FIFO and the conditioner separately.
+       Across unit boundaries setup is timed only by the whole-block timing
+       after synthesis (``make timing``), with ideal clocks and no wires.
+       Budgets that add up, for example 50 % on each side, change the
+       constraints of every unit, and all of them would have to be laid out
+       again. This has not been done.
      - none
    * - Output hold budget
      - The minimum output delay of -5 % of the processing period asks the
