@@ -205,23 +205,23 @@ built and its tests pass.
        not investigated.
      - none
    * - Parts of the block that are not laid out
-     - The lock monitor and the correlator array are laid out as parents,
-       with their sub-units as hard macros from the abstracts of those
-       sub-units' own layouts, so that their own logic is laid out too. The
-       parent ``sgn_corr_array``, in its last run, failed in synthesis with
-       an error on ``CH_AW`` when the engine was read as a black box from its
-       timing model. ``CH_AW`` is a local parameter of the engine and the
-       engine instance sets no parameter, so the cause is not yet
-       understood. ``sgn_lock_mon`` was not run as a parent at all. The connecting logic of ``sgn_top`` (combinational
-       only) and the glue of ``sgn_acq`` (10 cells after synthesis) and
-       ``sgn_fft_r22`` (172 cells) are in no layout. The loop processor and
-       the recovery sequencer are laid out with six channels, so their
-       channel read multiplexers are 6:1 instead of 60:1 and are timed at
-       full size only after synthesis (``make timing-tlp``,
-       ``make timing-recovery``). The flat layout of the whole block, which
-       stopped in detailed placement (DPL-0036) with engine command-RAM
-       macros not legalized, is no longer run and its cause was not
-       investigated.
+     - The lock monitor and the correlator array are laid out as parents, with
+       their sub-units as hard macros from the abstracts of those sub-units'
+       own layouts, so that their own logic is laid out too. The parent
+       ``sgn_corr_array``, in its last run, failed in synthesis with an error
+       on ``CH_AW`` when the engine was read as a black box from its timing
+       model. ``CH_AW`` is a local parameter of the engine and the engine
+       instance sets no parameter, so the cause is not yet understood.
+       ``sgn_lock_mon`` was not run as a parent at all. The connecting logic
+       of ``sgn_top`` (combinational only) and the glue of ``sgn_acq`` (10
+       cells after synthesis) and ``sgn_fft_r22`` (172 cells) are in no
+       layout. The loop processor and the recovery sequencer are laid out with
+       six channels, so their channel read multiplexers are 6:1 instead of
+       60:1 and are timed at full size only after synthesis (``make
+       timing-tlp``, ``make timing-recovery``). The flat layout of the whole
+       block, which stopped in detailed placement (DPL-0036) with engine
+       command-RAM macros not legalized, is no longer run and its cause was
+       not investigated.
      - none
    * - Sign-off check limits
      - ``syn/signoff_check.py`` reads the worst setup and hold slack of each

@@ -93,8 +93,8 @@ export PLACE_DENSITY = 0.55
 # TIMING REPAIR
 # Hold is repaired to a 30 ps margin after clock tree synthesis and global
 # routing, because the detailed routes add enough delay difference to turn a
-# path repaired to zero slightly negative. Every output needs about 136 ps
-# of hold delay against its -0.05 period minimum output delay.
+# path repaired to zero slightly negative. Every output must hold 136 ps
+# after the clock against its -0.05 period minimum output delay.
 export HOLD_SLACK_MARGIN = 30
 
 # The platform keeps every cell of half or third drive out of use, which

@@ -87,10 +87,10 @@ if { [llength $proc_inputs] + [llength $proc_outputs] > 0 } {
   set proc_reference [sgn_reference_pin clk]
 }
 
-# A unit input is credited exactly the hold to which the unit output that
-# drives it is held. The hold a receiving flop needs does not grow with the
-# clock period, so both clocks take their minimum delays from the processing
-# period.
+# A unit input that another unit drives is credited exactly the hold to which
+# that output is held, and an input from a pin of the block gets the same
+# minimum delay. The hold a receiving flop needs does not grow with the clock
+# period, so both clocks take their minimum delays from the processing period.
 set min_input_delay [expr {0.05 * $proc_period}]
 set min_output_delay [expr {-0.05 * $proc_period}]
 

@@ -181,15 +181,17 @@ sub-units has passed. The parent `sgn_corr_array` does not yet synthesize and
 `sgn_acq` and `sgn_fft_r22` is in no layout, see Known issues.
 
 The port delays of a unit are the block's budgets: 30 % of the port's clock
-period as the maximum input and output delay, and 5 % of the processing
-period as the minimum input delay and -5 % as the minimum output delay, on
-both clocks. A unit input is therefore credited exactly the hold to which the
-output that drives it is held. The maximum delays do not add up in the same
-way, see Known issues. The delays are given against the
-clock at a register of the unit (`-reference_pin`), because every unit sits on
-the block's one balanced clock tree. Hold is repaired to a 30 ps margin, with
-the platform's hold buffers `HB1xp67` to `HB4xp67`, which the platform keeps
-out of use with its other weak cells.
+period as the maximum input and output delay, and 5 % of the processing period
+as the minimum input delay and -5 % as the minimum output delay, on both
+clocks. A unit input that another unit drives is therefore credited exactly
+the hold to which that output is held. An input from a pin of the block is
+credited the same 5 %, which the interface specification does not state as a
+requirement on the front end or the host. The maximum delays do not add up in
+this way, see Known issues. The delays are given against the clock at a
+register of the unit (`-reference_pin`), because every unit sits on the
+block's one balanced clock tree. Hold is repaired to a 30 ps margin, with the
+platform's hold buffers `HB1xp67` to `HB4xp67`, which the platform keeps out
+of use with its other weak cells.
 
 ## Measured results
 
@@ -220,7 +222,7 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | lock monitor after synthesis, slow corner | 118,075 cells, 18,356 flip-flops, 14 macros, worst slack +1,012.9 ps | `make timing-lock` |
 | recovery sequencer after synthesis, slow corner | 88,960 cells, 12,717 flip-flops, 1 macro, worst slack +583.1 ps | `make timing-recovery` |
 | whole block after synthesis, slow corner, data pins only | 1,010,274 cells, 151,821 flip-flops, 219 macros; worst setup slack +122.4 ps at 368.28 MHz and +11,388 ps at 61.38 MHz | `make synth`, then `make timing` |
-| unit layouts through sign-off, slow and fast corners | `sgn_corr_engine` (40,579 cells, 13 macros) setup +539.6 ps at WC and hold +15.9 ps at BC, `sgn_tlp` at reduced size +415.4 ps and +0.6 ps, `sgn_lock_cn0` +498.3 ps and +19.1 ps, `sgn_fft_stage_4` +564.9 ps and +30.4 ps, `sgn_cdc_fifo` +752.2 ps and +23.3 ps, and three smaller units, each with no DRC error and no unrouted net; most other units not through with the final configuration, and `make pnr` fails, see Known issues | `make pnr` (these units alone) |
+| unit layouts through sign-off, slow and fast corners | `sgn_corr_engine` (40,579 cells, 13 macros) setup +539.6 ps at WC and hold +15.9 ps at BC, `sgn_tlp` at reduced size +415.4 ps and +0.6 ps, `sgn_lock_cn0` +498.3 ps and +19.1 ps, `sgn_fft_stage_4` +564.9 ps and +30.4 ps, `sgn_cdc_fifo` +752.2 ps and +23.3 ps, and `sgn_fft_stage_2`, `sgn_tlp_mul` and `sgn_fe_capture`, each with no DRC error and no unrouted net; most other units not through with the final configuration, and `make pnr` fails, see Known issues | `make pnr` (these units alone) |
 | sample FIFO crossing after synthesis, ideal clocks, 2,715 ps max delay | +2,355.3 ps over 32 endpoints from `fe_clk` to `clk`, +2,558.2 ps over 6 endpoints from `clk` to `fe_clk` | `make timing` |
 | event records, held writer and lost dumps | every event written or counted in its own queue's counter, no `REC_DROP` and no sequence gap: 32 stall and time-lost events under a held memory side, every lost dump raising its own `EV_DUMP_LOST` with one or two losses per engine at a time, and the 18 events of a lock stall on eight channels | `make test-top_ev_seq_hold`, `test-top_ev_dump_lost`, `test-top_ev_dump_pair`, `test-top_ev_recovery`, `test-top_ev_recovery_slow` |
 | sample FIFO gate netlist from X in Icarus | every control output known after each reset alone and both together, no entry replayed | `make test-cdc_fifo_x` |
