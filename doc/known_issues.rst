@@ -135,14 +135,15 @@ built and its tests pass.
        top level.
      - none
    * - CI wall time
-     - The last ``bash .ci/run`` in a clean clone took 93.2 minutes, of
-       which ``make lint elab test`` took about 78, with one netlist replay
-       running beside it. An earlier ``make lint elab test`` took 100.7
-       minutes with ``TEST_JOBS=4`` beside a whole-block synthesis. Both are far
-       above the half hour that the requirements aim at once every unit
-       runs at the top. The top-level runs of 20 to 40 ms of samples (closed
-       loops, acquisition and the lock tests, 10 to 17 minutes each) and the
-       400,000-epoch false-loss run dominate. The mutant runs add more.
+     - The last ``bash .ci/run`` in a clean clone with an empty HOME took 51
+       minutes on eight cores for lint, elaboration, the tests and the
+       mutants, with two small unit layouts running beside it for a few
+       minutes. An earlier ``make lint elab test`` took 100.7 minutes with
+       ``TEST_JOBS=4`` beside a whole-block synthesis. Both are far above the
+       half hour that the requirements aim at once every unit runs at the top.
+       The top-level runs of 20 to 40 ms of samples (closed loops, acquisition
+       and the lock tests, 10 to 17 minutes each) and the 400,000-epoch
+       false-loss run dominate. The mutant runs add more.
      - none
    * - 10 ppm slow processing clock
      - Takes about 30 minutes of simulation, so it runs outside the default

@@ -227,7 +227,7 @@ Figures from the last runs on this machine (8 cores), seed 1.
 | event records, held writer and lost dumps | every event written or counted in its own queue's counter, no `REC_DROP` and no sequence gap: 32 stall and time-lost events under a held memory side, every lost dump raising its own `EV_DUMP_LOST` with one or two losses per engine at a time, and the 18 events of a lock stall on eight channels | `make test-top_ev_seq_hold`, `test-top_ev_dump_lost`, `test-top_ev_dump_pair`, `test-top_ev_recovery`, `test-top_ev_recovery_slow` |
 | sample FIFO gate netlist from X in Icarus | every control output known after each reset alone and both together, no entry replayed | `make test-cdc_fifo_x` |
 | top-level lock and recovery, shortened lock settings | outage to loss, requeues and reacquisition; side-peak start corrected; a genuine satellite 20 dB down at the same Doppler kept while a true cross-correlation lock is dropped and requeued; L5 started from its partner 0.8 chip late pulls in; reassigns racing a requeue and a narrow job | `make test-top_lock_outage`, `test-top_lock_boc`, `test-top_lock_xcorr`, `test-top_lock_partner`, `test-top_lock_race` |
-| lint, elaboration, the 67 tests and the mutants in a clean clone with an empty HOME | lint and elab clean, 67 passed and 0 failed, 29 of 30 mutants killed and M07 waived, 70 minutes in all, with unit layouts running beside it | `bash .ci/run` (calls `make lint elab test`, then `make mutants`) |
+| lint, elaboration, the 67 tests and the mutants in a clean clone with an empty HOME | lint and elab clean, 67 passed and 0 failed, 29 of 30 mutants killed and M07 waived, 51 minutes in all | `bash .ci/run` (calls `make lint elab test`, then `make mutants`) |
 | planted faults (deliberate test bugs on copies) | all 30 run on the final RTL: 29 killed, one waived (M07, reasoning only) | `make mutants` |
 
 ## Known issues
