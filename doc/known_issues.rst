@@ -181,7 +181,9 @@ built and its tests pass.
        ``sgn_tlp_mul`` (5,474 cells, +1,257.0 ps, +32.0 ps). These layouts
        finished before the sign-off check gained its per-corner slack and
        untimed-logic report, so only their final report was run again with
-       it, on the same routed database. ``sgn_fe_capture`` (76 cells,
+       it, on the same routed database. Their port delays did not change
+       when the sample-side minimum input delay did, and they were not
+       checked again after that change. ``sgn_fe_capture`` (76 cells,
        +10,904.7 ps, +25.0 ps) and ``sgn_cdc_fifo`` (2,407 cells, +752.2 ps,
        +23.3 ps) were laid out again through the whole flow with the final
        constraints and check, and passed.
